@@ -1,0 +1,469 @@
+package ery_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned lanes;
+    int unsigned trees;
+    int unsigned levels;
+    int unsigned level_rows_max;
+    int unsigned leaf_rows;
+    int unsigned leaf_slots;
+    int unsigned flows;
+    int unsigned ovf_entries;
+    int unsigned token_fifo_depth;
+    int unsigned max_batch;
+    int unsigned cpl_entries;
+    int unsigned cmd_buf_entries;
+    int unsigned flop_ram_max_bits;
+  } ery_cfg_t;
+
+  localparam int unsigned SIZE_FULL = 0;
+  localparam int unsigned SIZE_REDUCED = 1;
+
+  localparam ery_cfg_t CFG_FULL = '{
+      lanes: 2,
+      trees: 9,
+      levels: 11,
+      level_rows_max: 1024,
+      leaf_rows: 1280,
+      leaf_slots: 8,
+      flows: 65536,
+      ovf_entries: 128,
+      token_fifo_depth: 128,
+      max_batch: 64,
+      cpl_entries: 64,
+      cmd_buf_entries: 128,
+      flop_ram_max_bits: 4096
+  };
+
+  localparam ery_cfg_t CFG_REDUCED = '{
+      lanes: 2,
+      trees: 4,
+      levels: 4,
+      level_rows_max: 1024,
+      leaf_rows: 32,
+      leaf_slots: 8,
+      flows: 1024,
+      ovf_entries: 16,
+      token_fifo_depth: 32,
+      max_batch: 16,
+      cpl_entries: 64,
+      cmd_buf_entries: 128,
+      flop_ram_max_bits: 4096
+  };
+
+  function automatic ery_cfg_t cfg_of(int unsigned size);
+    return (size == SIZE_REDUCED) ? CFG_REDUCED : CFG_FULL;
+  endfunction
+
+  // fixed format limits
+  localparam int unsigned MAX_TREES_C = 9;
+  localparam int unsigned MAX_LEVELS_C = 11;
+  localparam int unsigned MAX_LEAF_ROWS_C = 2048;
+  localparam int unsigned TREE_W = 4;
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned ROW_W = 11;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned FLOW_W = 16;
+  localparam int unsigned LEN_W = 14;
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned STAMP_W = 32;
+  localparam int unsigned NUM_DIMS = 13;
+  localparam int unsigned DIM_W = 4;
+  localparam int unsigned THRESH_W = 32;
+
+  // derived sizes
+  function automatic int unsigned clog2_min1(int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  function automatic int unsigned level_rows(ery_cfg_t cfg, int unsigned level);
+    int unsigned rows;
+    rows = (level >= 31) ? cfg.level_rows_max : (32'd1 << level);
+    return (rows < cfg.level_rows_max) ? rows : cfg.level_rows_max;
+  endfunction
+
+  function automatic int unsigned flow_idx_w(ery_cfg_t cfg);
+    return clog2_min1(cfg.flows);
+  endfunction
+
+  function automatic int unsigned lane_latency(ery_cfg_t cfg);
+    return 2 + 2 + 3 * cfg.levels + 4 + 3 + 1;
+  endfunction
+
+  // handshake, pipeline, result presented, pop, credit returned, registered tready
+  function automatic int unsigned result_credits(ery_cfg_t cfg);
+    return lane_latency(cfg) + 1;
+  endfunction
+
+  // elaboration checks, used by ery_pce_top
+  function automatic bit cfg_ok(ery_cfg_t cfg);
+    return cfg.lanes == 2 && cfg.trees >= 2 && cfg.trees <= MAX_TREES_C
+        && cfg.levels >= 1 && cfg.levels <= MAX_LEVELS_C
+        && cfg.leaf_rows >= 2 && cfg.leaf_rows <= MAX_LEAF_ROWS_C
+        && cfg.level_rows_max <= MAX_LEAF_ROWS_C
+        && cfg.leaf_slots == 8
+        && cfg.flows >= 2 && cfg.flows <= 65536
+        && cfg.token_fifo_depth > cfg.max_batch
+        && cfg.max_batch >= 1 && cfg.max_batch < 128
+        && cfg.cpl_entries >= 64;
+  endfunction
+
+  // secded
+  function automatic int unsigned secded_r(int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((32'd1 << r) < data_w + r + 1) r++;
+    return r;
+  endfunction
+
+  function automatic int unsigned secded_w(int unsigned data_w);
+    return data_w + secded_r(data_w) + 1;
+  endfunction
+
+  // key
+  typedef struct packed {
+    logic [31:0]  ctx;
+    logic [127:0] src_addr;
+    logic [127:0] dst_addr;
+    logic [15:0]  src_port;
+    logic [15:0]  dst_port;
+    logic [7:0]   proto;
+    logic [7:0]   tclass;
+  } key_t;
+
+  localparam int unsigned KEY_W = $bits(key_t);
+
+  typedef enum logic [DIM_W-1:0] {
+    DIM_CONTEXT  = 4'd0,
+    DIM_SRC_W3   = 4'd1,
+    DIM_SRC_W2   = 4'd2,
+    DIM_SRC_W1   = 4'd3,
+    DIM_SRC_W0   = 4'd4,
+    DIM_DST_W3   = 4'd5,
+    DIM_DST_W2   = 4'd6,
+    DIM_DST_W1   = 4'd7,
+    DIM_DST_W0   = 4'd8,
+    DIM_SRC_PORT = 4'd9,
+    DIM_DST_PORT = 4'd10,
+    DIM_PROTO    = 4'd11,
+    DIM_TCLASS   = 4'd12
+  } dim_e;
+
+  function automatic logic [THRESH_W-1:0] key_dim(key_t key, logic [DIM_W-1:0] dim);
+    unique case (dim)
+      DIM_CONTEXT:  return key.ctx;
+      DIM_SRC_W3:   return key.src_addr[127:96];
+      DIM_SRC_W2:   return key.src_addr[95:64];
+      DIM_SRC_W1:   return key.src_addr[63:32];
+      DIM_SRC_W0:   return key.src_addr[31:0];
+      DIM_DST_W3:   return key.dst_addr[127:96];
+      DIM_DST_W2:   return key.dst_addr[95:64];
+      DIM_DST_W1:   return key.dst_addr[63:32];
+      DIM_DST_W0:   return key.dst_addr[31:0];
+      DIM_SRC_PORT: return {16'd0, key.src_port};
+      DIM_DST_PORT: return {16'd0, key.dst_port};
+      DIM_PROTO:    return {24'd0, key.proto};
+      DIM_TCLASS:   return {24'd0, key.tclass};
+      default:      return '0;
+    endcase
+  endfunction
+
+  function automatic int unsigned dim_width(int unsigned dim);
+    if (dim <= 8) return 32;
+    if (dim <= 10) return 16;
+    return 8;
+  endfunction
+
+  // decision node
+  typedef enum logic [1:0] {
+    NODE_EMPTY      = 2'd0,
+    NODE_LEAF       = 2'd1,
+    NODE_SPLIT_NODE = 2'd2,
+    NODE_SPLIT_LEAF = 2'd3
+  } node_kind_e;
+
+  typedef struct packed {
+    node_kind_e            kind;
+    logic [DIM_W-1:0]      dim;
+    logic [THRESH_W-1:0]   threshold;
+    logic [ROW_W-1:0]      child;
+  } node_t;
+
+  localparam int unsigned NODE_W = $bits(node_t);
+  localparam int unsigned NODE_R = secded_r(NODE_W);
+  localparam int unsigned NODE_CW_W = secded_w(NODE_W);
+
+  // rule slot
+  typedef struct packed {
+    logic [5:0] ctx_len;
+    logic [7:0] src_len;
+    logic [7:0] dst_len;
+    logic [4:0] sport_len;
+    logic [4:0] dport_len;
+    logic [3:0] proto_len;
+    logic [3:0] tclass_len;
+  } prefix_lens_t;
+
+  localparam int unsigned LENS_W = $bits(prefix_lens_t);
+
+  typedef struct packed {
+    logic               valid;
+    logic [FLOW_W-1:0]  flow;
+    key_t               value;
+    prefix_lens_t       lens;
+  } rule_t;
+
+  localparam int unsigned RULE_W = $bits(rule_t);
+  localparam int unsigned RULE_R = secded_r(RULE_W);
+  localparam int unsigned RULE_CW_W = secded_w(RULE_W);
+
+  // overflow entry
+  typedef struct packed {
+    logic               valid;
+    logic [FLOW_W-1:0]  flow;
+    key_t               value;
+    key_t               mask;
+  } ovf_entry_t;
+
+  localparam int unsigned OVF_W = $bits(ovf_entry_t);
+  localparam int unsigned OVF_R = secded_r(OVF_W);
+  localparam int unsigned OVF_CW_W = secded_w(OVF_W);
+
+  // update tokens
+  typedef enum logic [2:0] {
+    TOK_NODE_WR = 3'd0,
+    TOK_SLOT_WR = 3'd1,
+    TOK_OVF_WR  = 3'd2,
+    TOK_MAP_WR  = 3'd3,
+    TOK_FENCE   = 3'd4,
+    TOK_READ    = 3'd5,
+    TOK_FLUSH   = 3'd6
+  } token_op_e;
+
+  localparam int unsigned CPL_TAG_W = 6;
+  localparam int unsigned BATCH_LEN_W = 7;
+
+  typedef struct packed {
+    token_op_e               op;
+    logic [TREE_W-1:0]       tree;
+    logic [LEVEL_W-1:0]      level;
+    logic [ROW_W-1:0]        row;
+    logic [SLOT_W-1:0]       slot;
+    logic [RULE_CW_W-1:0]    data;
+    logic [CPL_TAG_W-1:0]    cpl_tag;
+    logic                    last;
+    logic [BATCH_LEN_W-1:0]  batch_len;
+  } token_t;
+
+  localparam int unsigned TOKEN_W = $bits(token_t);
+
+  // pipeline slot
+  typedef enum logic [2:0] {
+    SLOT_BUBBLE   = 3'd0,
+    SLOT_KEY      = 3'd1,
+    SLOT_TOKEN    = 3'd2,
+    SLOT_SCRUB_RD = 3'd3,
+    SLOT_SCRUB_WR = 3'd4,
+    SLOT_INIT     = 3'd5
+  } slot_kind_e;
+
+  typedef struct packed {
+    key_t                key;
+    logic [LEN_W-1:0]    length;
+    logic [TAG_W-1:0]    tag;
+    logic [STAMP_W-1:0]  stamp;
+  } key_slot_t;
+
+  localparam int unsigned KEY_SLOT_W = $bits(key_slot_t);
+  localparam int unsigned PAYLOAD_W = (KEY_SLOT_W > TOKEN_W) ? KEY_SLOT_W : TOKEN_W;
+
+  typedef struct packed {
+    slot_kind_e             kind;
+    logic [PAYLOAD_W-1:0]   payload;
+  } slot_t;
+
+  function automatic key_slot_t slot_key(slot_t slot);
+    return key_slot_t'(slot.payload[KEY_SLOT_W-1:0]);
+  endfunction
+
+  function automatic token_t slot_token(slot_t slot);
+    return token_t'(slot.payload[TOKEN_W-1:0]);
+  endfunction
+
+  function automatic logic [ROW_W-1:0] slot_init_row(slot_t slot);
+    return slot.payload[ROW_W-1:0];
+  endfunction
+
+  function automatic slot_t make_key_slot(key_slot_t key_slot);
+    slot_t slot;
+    slot.kind = SLOT_KEY;
+    slot.payload = PAYLOAD_W'(key_slot);
+    return slot;
+  endfunction
+
+  function automatic slot_t make_token_slot(token_t token);
+    slot_t slot;
+    slot.kind = SLOT_TOKEN;
+    slot.payload = PAYLOAD_W'(token);
+    return slot;
+  endfunction
+
+  function automatic slot_t make_init_slot(logic [ROW_W-1:0] row);
+    slot_t slot;
+    slot.kind = SLOT_INIT;
+    slot.payload = PAYLOAD_W'(row);
+    return slot;
+  endfunction
+
+  // per-tree walk state, carried beside the lane's slot
+  typedef struct packed {
+    logic               walking;
+    logic               at_leaf;
+    logic [ROW_W-1:0]   row;
+    logic               ecc_err;
+    logic [LEVEL_W-1:0] err_level;
+    logic [ROW_W-1:0]   err_row;
+  } walk_t;
+
+  // per-tree leaf result
+  typedef struct packed {
+    logic               hit;
+    logic [FLOW_W-1:0]  flow;
+    logic               conflict;
+    logic               ecc_err;
+    logic [LEVEL_W-1:0] err_level;
+    logic [ROW_W-1:0]   err_row;
+    logic [SLOT_W-1:0]  err_slot;
+  } tree_res_t;
+
+  // result stream
+  typedef enum logic [1:0] {
+    RES_MISS  = 2'd0,
+    RES_HIT   = 2'd1,
+    RES_ERROR = 2'd2
+  } res_status_e;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE     = 4'd0,
+    CAUSE_ECC      = 4'd1,
+    CAUSE_CONFLICT = 4'd2,
+    CAUSE_OVF_ECC  = 4'd3
+  } res_cause_e;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0]  stamp;
+    logic [TAG_W-1:0]    tag;
+    logic [FLOW_W-1:0]   flow;
+    logic [1:0]          zero;
+    res_cause_e          cause;
+    res_status_e         status;
+  } result_t;
+
+  localparam int unsigned RESULT_W = $bits(result_t);
+
+  // token exits towards the command processor
+  typedef struct packed {
+    token_op_e              op;
+    logic [CPL_TAG_W-1:0]   cpl_tag;
+    logic [RULE_CW_W-1:0]   data;
+  } token_exit_t;
+
+  // command ring
+  localparam int unsigned CMD_BYTES = 64;
+  localparam int unsigned CMD_W = CMD_BYTES * 8;
+  localparam int unsigned CPL_BYTES = 16;
+
+  typedef enum logic [7:0] {
+    OP_NOP      = 8'h00,
+    OP_NODE_WR  = 8'h01,
+    OP_SLOT_WR  = 8'h02,
+    OP_OVF_WR   = 8'h03,
+    OP_OVF_MASK = 8'h04,
+    OP_MAP_WR   = 8'h05,
+    OP_FENCE    = 8'h06,
+    OP_READ     = 8'h07,
+    OP_FLUSH    = 8'h08
+  } cmd_op_e;
+
+  typedef enum logic [7:0] {
+    ST_OK             = 8'h00,
+    ST_BAD_OPCODE     = 8'h01,
+    ST_RESERVED       = 8'h02,
+    ST_BAD_TREE       = 8'h03,
+    ST_BAD_LEVEL      = 8'h04,
+    ST_BAD_ROW        = 8'h05,
+    ST_BAD_SLOT       = 8'h06,
+    ST_BAD_NODE       = 8'h07,
+    ST_BAD_CHILD      = 8'h08,
+    ST_BAD_PREFIX     = 8'h09,
+    ST_BAD_FLOW       = 8'h0A,
+    ST_BAD_INJECT     = 8'h0B,
+    ST_BATCH_TOO_LONG = 8'h0C,
+    ST_BATCH_ABORTED  = 8'h0D,
+    ST_BAD_BATCH      = 8'h0E,
+    ST_BAD_LANE       = 8'h0F,
+    ST_NOT_SUPPORTED  = 8'h10
+  } cpl_status_e;
+
+  // completion record handed to the completion writer
+  typedef struct packed {
+    logic [15:0]  cmd_id;
+    cpl_status_e  status;
+    logic [6:0]   opcode;
+    logic [31:0]  packets;
+    logic [63:0]  bytes;
+  } cpl_t;
+
+  // axi4 master
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+
+  localparam logic [AXI_ID_W-1:0] AXI_ID_FETCH = 4'd0;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_CPL = 4'd1;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_READ = 4'd2;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_EXPORT = 4'd3;
+
+  // axi4-lite slave
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+
+  // register configuration towards the units
+  typedef struct packed {
+    logic                   enable;
+    logic                   inject_en;
+    logic [7:0]             token_share;
+    logic [7:0]             maint_share;
+    logic [AXI_ADDR_W-1:0]  cmd_base;
+    logic [4:0]             cmd_size_log2;
+    logic [15:0]            cmd_tail;
+    logic [AXI_ADDR_W-1:0]  cpl_base;
+    logic [4:0]             cpl_size_log2;
+    logic [15:0]            cpl_head;
+  } reg_cfg_t;
+
+  // per-lane event pulses towards the counters
+  typedef struct packed {
+    logic key;
+    logic hit;
+    logic miss;
+    logic error;
+    logic token;
+  } lane_events_t;
+
+  // register status from the units
+  typedef struct packed {
+    logic                 init_done;
+    logic                 cmd_idle;
+    logic [15:0]          cmd_head;
+    logic [15:0]          cpl_tail;
+    logic [MAX_TREES_C-1:0] live_mask0;
+    logic [MAX_TREES_C-1:0] live_mask1;
+    logic                 cpl_written;
+    logic                 cmd_rejected;
+    logic                 cmd_completed;
+  } reg_status_t;
+
+endpackage
