@@ -12,6 +12,7 @@ package ery_pkg;
     int unsigned ovf_entries;
     int unsigned token_fifo_depth;
     int unsigned max_batch;
+    int unsigned ovf_mask_fifo_depth;
     int unsigned cpl_entries;
     int unsigned cmd_buf_entries;
     int unsigned flop_ram_max_bits;
@@ -31,6 +32,7 @@ package ery_pkg;
       ovf_entries: 128,
       token_fifo_depth: 128,
       max_batch: 64,
+      ovf_mask_fifo_depth: 64,
       cpl_entries: 64,
       cmd_buf_entries: 128,
       flop_ram_max_bits: 4096
@@ -47,6 +49,7 @@ package ery_pkg;
       ovf_entries: 16,
       token_fifo_depth: 32,
       max_batch: 16,
+      ovf_mask_fifo_depth: 16,
       cpl_entries: 64,
       cmd_buf_entries: 128,
       flop_ram_max_bits: 4096
@@ -91,9 +94,16 @@ package ery_pkg;
     return 2 + 2 + 3 * cfg.levels + 4 + 3 + 1;
   endfunction
 
-  // handshake, pipeline, result presented, pop, credit returned, registered tready
+  // a key takes its credit in its handshake cycle t and its result is popped in t+LAT at the
+  // earliest. the pop returns the credit in that cycle and the registered tready reopens in
+  // t+LAT+1, so the loop is exactly LAT+1 cycles long.
   function automatic int unsigned result_credits(ery_cfg_t cfg);
     return lane_latency(cfg) + 1;
+  endfunction
+
+  // every tree live except the rebuild spare
+  function automatic logic [MAX_TREES_C-1:0] live_mask_reset(ery_cfg_t cfg);
+    return MAX_TREES_C'((32'd1 << (cfg.trees - 1)) - 1);
   endfunction
 
   // elaboration checks, used by ery_pce_top
@@ -106,6 +116,7 @@ package ery_pkg;
         && cfg.flows >= 2 && cfg.flows <= 65536
         && cfg.token_fifo_depth > cfg.max_batch
         && cfg.max_batch >= 1 && cfg.max_batch < 128
+        && cfg.ovf_mask_fifo_depth >= cfg.max_batch
         && cfg.cpl_entries >= 64;
   endfunction
 
