@@ -1,0 +1,311 @@
+module ery_admit #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter type key_t = ery_pkg::key_t,
+    parameter type token_t = ery_pkg::token_t,
+    parameter type slot_t = ery_pkg::slot_t
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       s_key_tvalid,
+    output logic                                       s_key_tready,
+    input  key_t                                       s_key_tdata,
+    input  logic   [ery_pkg::LEN_W+ery_pkg::TAG_W-1:0] s_key_tuser,
+    input  logic                                       tok_valid,
+    input  token_t                                     tok_head,
+    output logic                                       tok_pop,
+    input  logic                                       res_credit_return,
+    input  logic   [                              7:0] token_share,
+    output logic                                       init_done,
+    output slot_t                                      slot_out
+);
+
+  localparam int unsigned TAG_W = ery_pkg::TAG_W;
+  localparam int unsigned LEN_W = ery_pkg::LEN_W;
+  localparam int unsigned ROW_W = ery_pkg::ROW_W;
+  localparam int unsigned STAMP_W = ery_pkg::STAMP_W;
+  localparam int unsigned PAYLOAD_W = ery_pkg::PAYLOAD_W;
+  localparam int unsigned KEY_SLOT_W = ery_pkg::KEY_SLOT_W;
+  localparam int unsigned TOKEN_W = $bits(token_t);
+  localparam int unsigned BATCH_LEN_W = ery_pkg::BATCH_LEN_W;
+
+  localparam int unsigned CREDITS = ery_pkg::result_credits(CFG);
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned TOKEN_CREDIT_W = $clog2(CFG.max_batch + 1);
+  localparam int unsigned TOKEN_SUM_W =
+      ((TOKEN_CREDIT_W > BATCH_LEN_W) ? TOKEN_CREDIT_W : BATCH_LEN_W) + 2;
+  localparam int unsigned SHARE_W = 9;
+  localparam int unsigned INIT_ROWS =
+      (CFG.leaf_rows > CFG.level_rows_max) ? CFG.leaf_rows : CFG.level_rows_max;
+
+  localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(CREDITS);
+  localparam logic [TOKEN_SUM_W-1:0] TOKEN_CREDIT_CAP = TOKEN_SUM_W'(CFG.max_batch);
+  localparam logic [ROW_W-1:0] INIT_LAST = ROW_W'(INIT_ROWS - 1);
+
+  if (CFG.max_batch >= (1 << BATCH_LEN_W) || INIT_ROWS > (1 << ROW_W)) begin : g_bad_config
+    $error(
+        "ery_admit: largest batch %0d or %0d init rows outside the token and slot formats",
+        CFG.max_batch,
+        INIT_ROWS
+    );
+  end
+
+  logic                                     accept;
+  logic                                     ready_q;
+  logic                                     ready_next;
+
+  logic                [      CREDIT_W-1:0] result_credit_q;
+  logic                [      CREDIT_W-1:0] result_credit_next;
+
+  logic                [         ROW_W-1:0] init_row_q;
+  logic                                     init_done_q;
+  logic                                     init_last;
+
+  logic                [       SHARE_W-1:0] share_count_q;
+  logic                                     share_odd_q;
+  logic                                     tick;
+
+  logic                [TOKEN_CREDIT_W-1:0] token_credit_q;
+  logic                [   TOKEN_SUM_W-1:0] token_credit_sum;
+  logic                [TOKEN_CREDIT_W-1:0] token_credit_next;
+  logic                [   TOKEN_SUM_W-1:0] spend;
+  logic                                     earn_idle;
+
+  logic                                     hold_q;
+  logic                                     hold_next;
+  logic                [   BATCH_LEN_W-1:0] run_left_q;
+  logic                [   BATCH_LEN_W-1:0] head_len;
+  logic                                     batch_head;
+  logic                                     run_continue;
+  logic                                     run_start;
+  logic                                     key_waiting;
+  logic                                     credit_ok;
+
+  logic                                     in_key_q;
+  logic                                     in_token_q;
+  logic                                     in_free_q;
+  logic                [     PAYLOAD_W-1:0] in_payload_q;
+  ery_pkg::key_slot_t                       key_in;
+  ery_pkg::key_slot_t                       key_stamped;
+  logic                                     idle_pop;
+
+  logic                [       STAMP_W-1:0] stamp_q;
+  slot_t                                    slot_next;
+  ery_pkg::slot_kind_e                      slot_kind_q;
+  logic                [     PAYLOAD_W-1:0] slot_payload_q;
+
+  assign accept = s_key_tvalid && ready_q;
+  assign s_key_tready = ready_q;
+  assign init_done = init_done_q;
+
+  // result credits
+  // a pop's credit is counted in the pop cycle with no register on the way, because
+  // result_credits() sizes the loop for exactly that
+  assign result_credit_next = result_credit_q - CREDIT_W'(accept) + CREDIT_W'(res_credit_return);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_credit_q <= CREDITS_FULL;
+    end else begin
+      result_credit_q <= result_credit_next;
+    end
+  end
+
+  // init sweep
+  assign init_last = !init_done_q && (init_row_q == INIT_LAST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + 1'b1;
+      init_done_q <= init_last;
+    end
+  end
+
+  // token share ticks
+  // ticks fall at k*N + (k mod 2) from init_done on, so that the reserved slot alternates
+  // between even and odd cycles
+  assign tick = init_done_q && (share_count_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_count_q <= '0;
+      share_odd_q   <= 1'b0;
+    end else if (init_done_q) begin
+      if (tick) begin
+        share_count_q <= share_odd_q ? SHARE_W'(token_share) - SHARE_W'(2) : SHARE_W'(token_share);
+        share_odd_q   <= !share_odd_q;
+      end else begin
+        share_count_q <= share_count_q - 1'b1;
+      end
+    end
+  end
+
+  // token reservation
+  // a single token is given a reserved slot only while a key waits for it, because otherwise
+  // the token can take a free slot at no cost. a batch always waits for a reservation of its
+  // whole length.
+  assign batch_head = tok_head.batch_len > BATCH_LEN_W'(1);
+  assign head_len = batch_head ? tok_head.batch_len : BATCH_LEN_W'(1);
+  assign idle_pop = in_free_q && tok_valid && !batch_head && !hold_q;
+  assign tok_pop = hold_q || idle_pop;
+
+  assign run_continue = (run_left_q != '0);
+  assign key_waiting = s_key_tvalid && (result_credit_next != '0);
+  assign credit_ok = TOKEN_SUM_W'(token_credit_q) >= TOKEN_SUM_W'(head_len);
+  assign run_start = init_done_q && !run_continue && tok_valid && !tok_pop && credit_ok
+      && (batch_head || key_waiting);
+  assign hold_next = run_continue || run_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      run_left_q <= '0;
+    end else begin
+      hold_q <= hold_next;
+      if (run_continue) begin
+        run_left_q <= run_left_q - 1'b1;
+      end else if (run_start) begin
+        run_left_q <= head_len - 1'b1;
+      end
+    end
+  end
+
+  // token credit
+  assign earn_idle = in_free_q && !idle_pop;
+  assign spend = run_start ? TOKEN_SUM_W'(head_len) : '0;
+  assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(tick)
+      + TOKEN_SUM_W'(earn_idle) - spend;
+  assign token_credit_next = (token_credit_sum > TOKEN_CREDIT_CAP) ?
+      TOKEN_CREDIT_W'(CFG.max_batch) : token_credit_sum[TOKEN_CREDIT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_credit_q <= '0;
+    end else begin
+      token_credit_q <= token_credit_next;
+    end
+  end
+
+  // key tready
+  assign ready_next = (init_done_q || init_last) && !hold_next && (result_credit_next != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
+    end
+  end
+
+  // input register
+  assign key_in = '{
+          key: s_key_tdata,
+          length: s_key_tuser[TAG_W+:LEN_W],
+          tag: s_key_tuser[TAG_W-1:0],
+          stamp: '0
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_key_q   <= 1'b0;
+      in_token_q <= 1'b0;
+      in_free_q  <= 1'b0;
+    end else begin
+      in_key_q   <= accept;
+      in_token_q <= hold_q;
+      in_free_q  <= init_done_q && !hold_q && !accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_q) begin
+      in_payload_q <= PAYLOAD_W'(tok_head);
+    end else if (accept) begin
+      in_payload_q <= PAYLOAD_W'(key_in);
+    end
+  end
+
+  // token stamp
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else if (tok_pop) begin
+      stamp_q <= stamp_q + 1'b1;
+    end
+  end
+
+  // slot select
+  always_comb begin
+    key_stamped = ery_pkg::key_slot_t'(in_payload_q[KEY_SLOT_W-1:0]);
+    key_stamped.stamp = stamp_q;
+
+    if (in_key_q) begin
+      slot_next = ery_pkg::make_key_slot(key_stamped);
+    end else if (in_token_q) begin
+      slot_next = ery_pkg::make_token_slot(token_t'(in_payload_q[TOKEN_W-1:0]));
+    end else if (!init_done_q) begin
+      slot_next = ery_pkg::make_init_slot(init_row_q);
+    end else if (idle_pop) begin
+      slot_next = ery_pkg::make_token_slot(tok_head);
+    end else begin
+      slot_next.kind = ery_pkg::SLOT_BUBBLE;
+      slot_next.payload = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_kind_q <= ery_pkg::SLOT_BUBBLE;
+    end else begin
+      slot_kind_q <= slot_next.kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_payload_q <= slot_next.payload;
+  end
+
+  assign slot_out.kind = slot_kind_q;
+  assign slot_out.payload = slot_payload_q;
+
+`ifndef SYNTHESIS
+  key_in_slot_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> ##2 (slot_out.kind == ery_pkg::SLOT_KEY)
+          && (ery_pkg::slot_key(
+      slot_out
+  ).tag == $past(
+      s_key_tuser[TAG_W-1:0], 2
+  )));
+
+  ready_only_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_key_tready |-> init_done_q);
+
+  token_credit_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      TOKEN_SUM_W'(token_credit_q) <= TOKEN_CREDIT_CAP);
+
+  result_credit_within_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) result_credit_q <= CREDITS_FULL);
+
+  result_credit_not_spent_twice :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> result_credit_q != '0);
+
+  reserved_slot_has_token :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> tok_valid && !s_key_tready);
+
+  batch_enters_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_pop && batch_head |-> hold_q && (run_left_q == head_len - 1'b1));
+
+  batch_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid |-> tok_head.batch_len <= BATCH_LEN_W'(CFG.max_batch));
+
+  token_share_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_q |-> token_share >= 8'd2);
+`endif
+
+endmodule
