@@ -1,0 +1,295 @@
+module ery_merge #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter type slot_t = ery_pkg::slot_t,
+    parameter type tree_res_t = ery_pkg::tree_res_t,
+    parameter type result_t = ery_pkg::result_t
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  slot_t                                            slot_i,
+    input  tree_res_t             [           CFG.trees-1:0] tree_res_i,
+    output logic                                             m_res_tvalid,
+    input  logic                                             m_res_tready,
+    output result_t                                          m_res_tdata,
+    output logic                                             res_credit_return,
+    output logic                                             exit_valid,
+    output ery_pkg::token_exit_t                             exit_o,
+    output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
+    output ery_pkg::lane_events_t                            events_o
+);
+
+  localparam int unsigned TREES = CFG.trees;
+  localparam int unsigned FLOW_W = ery_pkg::FLOW_W;
+  localparam int unsigned TAG_W = ery_pkg::TAG_W;
+  localparam int unsigned STAMP_W = ery_pkg::STAMP_W;
+  localparam int unsigned MAX_TREES_C = ery_pkg::MAX_TREES_C;
+  localparam int unsigned CREDITS = ery_pkg::result_credits(CFG);
+  localparam int unsigned QUEUE_DEPTH = CREDITS - 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  if (TREES < 1 || TREES > MAX_TREES_C || CREDITS < 2) begin : g_bad_config
+    $error(
+        "ery_merge: %0d trees or %0d result credits outside the supported range", TREES, CREDITS
+    );
+  end
+
+  ery_pkg::token_t                           token;
+  ery_pkg::key_slot_t                        key_slot;
+  logic                                      is_key;
+  logic                                      is_token;
+  logic                                      map_write;
+  logic                                      token_exits;
+  logic                                      unused_fields;
+  logic                  [  MAX_TREES_C-1:0] live_mask_q;
+
+  logic                  [        TREES-1:0] live;
+  logic                  [        TREES-1:0] tree_hit;
+  logic                  [        TREES-1:0] tree_conflict;
+  logic                  [        TREES-1:0] tree_ecc;
+
+  logic                                      gather_key_q;
+  logic                                      gather_token_q;
+  logic                  [        TAG_W-1:0] gather_tag_q;
+  logic                  [      STAMP_W-1:0] gather_stamp_q;
+  logic                  [        TREES-1:0] gather_hit_q;
+  logic                  [       FLOW_W-1:0] gather_flow_q     [TREES];
+  logic                                      gather_conflict_q;
+  logic                                      gather_ecc_q;
+
+  logic                  [       FLOW_W-1:0] first_flow;
+  logic                  [        TREES-1:0] flow_differs;
+  ery_pkg::res_status_e                      class_status;
+  ery_pkg::res_cause_e                       class_cause;
+
+  logic                                      class_key_q;
+  logic                                      class_token_q;
+  logic                  [        TAG_W-1:0] class_tag_q;
+  logic                  [      STAMP_W-1:0] class_stamp_q;
+  ery_pkg::res_status_e                      class_status_q;
+  ery_pkg::res_cause_e                       class_cause_q;
+  logic                  [       FLOW_W-1:0] class_flow_q;
+
+  logic                                      format_valid_q;
+  result_t                                   format_result_q;
+  ery_pkg::lane_events_t                     events_q;
+
+  logic                                      head_valid_q;
+  result_t                                   head_q;
+  logic                                      head_free;
+  logic                                      queue_push;
+  logic                                      queue_pop;
+  logic                                      queue_full;
+  logic                                      queue_empty;
+  result_t                                   queue_data;
+  logic                  [QUEUE_COUNT_W-1:0] queue_count;
+
+  // slot decode
+  assign token = ery_pkg::slot_token(slot_i);
+  assign key_slot = ery_pkg::slot_key(slot_i);
+  assign is_key = (slot_i.kind == ery_pkg::SLOT_KEY);
+  assign is_token = (slot_i.kind == ery_pkg::SLOT_TOKEN);
+  assign map_write = is_token && (token.op == ery_pkg::TOK_MAP_WR);
+  assign token_exits = is_token && (token.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_READ,
+                                                     ery_pkg::TOK_FLUSH});
+
+  // key lengths serve the statistics unit and token targets the tree stages
+  assign unused_fields = ^{key_slot.key, key_slot.length, token.tree, token.level, token.row,
+                           token.slot, token.last, token.batch_len};
+
+  // live mask
+  // the mask is written as the token passes the merger input, so keys behind it see the new
+  // mask and keys ahead of it the old one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_mask_q <= ery_pkg::live_mask_reset(CFG);
+    end else if (map_write) begin
+      live_mask_q <= token.data[MAX_TREES_C-1:0];
+    end
+  end
+
+  assign live_mask_o = live_mask_q;
+
+  // gather
+  assign live = live_mask_q[TREES-1:0];
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_gather
+    assign tree_hit[tree] = live[tree] && tree_res_i[tree].hit;
+    assign tree_conflict[tree] = live[tree] && tree_res_i[tree].conflict;
+    assign tree_ecc[tree] = live[tree] && tree_res_i[tree].ecc_err;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_key_q   <= 1'b0;
+      gather_token_q <= 1'b0;
+    end else begin
+      gather_key_q   <= is_key;
+      gather_token_q <= is_token;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gather_tag_q      <= key_slot.tag;
+    gather_stamp_q    <= key_slot.stamp;
+    gather_hit_q      <= tree_hit;
+    gather_conflict_q <= |tree_conflict;
+    gather_ecc_q      <= |tree_ecc;
+    for (int unsigned tree = 0; tree < TREES; tree++) begin
+      gather_flow_q[tree] <= tree_res_i[tree].flow;
+    end
+  end
+
+  // classify
+  always_comb begin
+    first_flow = '0;
+    for (int tree = TREES - 1; tree >= 0; tree--) begin
+      if (gather_hit_q[tree]) begin
+        first_flow = gather_flow_q[tree];
+      end
+    end
+  end
+
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_compare
+    assign flow_differs[tree] = gather_hit_q[tree] && (gather_flow_q[tree] != first_flow);
+  end
+
+  always_comb begin
+    if (gather_ecc_q) begin
+      class_status = ery_pkg::RES_ERROR;
+      class_cause  = ery_pkg::CAUSE_ECC;
+    end else if (gather_conflict_q || (|flow_differs)) begin
+      class_status = ery_pkg::RES_ERROR;
+      class_cause  = ery_pkg::CAUSE_CONFLICT;
+    end else if (|gather_hit_q) begin
+      class_status = ery_pkg::RES_HIT;
+      class_cause  = ery_pkg::CAUSE_NONE;
+    end else begin
+      class_status = ery_pkg::RES_MISS;
+      class_cause  = ery_pkg::CAUSE_NONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_key_q   <= 1'b0;
+      class_token_q <= 1'b0;
+    end else begin
+      class_key_q   <= gather_key_q;
+      class_token_q <= gather_token_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    class_tag_q    <= gather_tag_q;
+    class_stamp_q  <= gather_stamp_q;
+    class_status_q <= class_status;
+    class_cause_q  <= class_cause;
+    class_flow_q   <= (class_status == ery_pkg::RES_HIT) ? first_flow : '0;
+  end
+
+  // format
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_valid_q <= 1'b0;
+      events_q <= '0;
+    end else begin
+      format_valid_q <= class_key_q;
+      events_q.key   <= class_key_q;
+      events_q.hit   <= class_key_q && (class_status_q == ery_pkg::RES_HIT);
+      events_q.miss  <= class_key_q && (class_status_q == ery_pkg::RES_MISS);
+      events_q.error <= class_key_q && (class_status_q == ery_pkg::RES_ERROR);
+      events_q.token <= class_token_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    format_result_q.stamp  <= class_stamp_q;
+    format_result_q.tag    <= class_tag_q;
+    format_result_q.flow   <= class_flow_q;
+    format_result_q.zero   <= '0;
+    format_result_q.cause  <= class_cause_q;
+    format_result_q.status <= class_status_q;
+  end
+
+  assign events_o   = events_q;
+
+  // result buffer
+  // the queue holds one entry less than the credit count and the head register the last one.
+  // a result bypasses the queue into a free head to keep the fixed latency.
+  assign head_free  = !head_valid_q || m_res_tready;
+  assign queue_pop  = head_free && !queue_empty;
+  assign queue_push = format_valid_q && !(head_free && queue_empty);
+
+  ery_fifo #(
+      .T    (result_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(format_result_q),
+      .full     (queue_full),
+      .pop      (queue_pop),
+      .pop_data (queue_data),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_q <= '0;
+    end else if (head_free) begin
+      head_valid_q <= !queue_empty || format_valid_q;
+      if (!queue_empty) begin
+        head_q <= queue_data;
+      end else if (format_valid_q) begin
+        head_q <= format_result_q;
+      end
+    end
+  end
+
+  assign m_res_tvalid = head_valid_q;
+  assign m_res_tdata = head_q;
+  assign res_credit_return = head_valid_q && m_res_tready;
+
+  // token exits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_valid <= 1'b0;
+    end else begin
+      exit_valid <= token_exits;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (token_exits) begin
+      exit_o.op <= token.op;
+      exit_o.cpl_tag <= token.cpl_tag;
+      exit_o.data <= token.data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  result_buffer_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
+
+  result_buffer_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_count) + 32'(head_valid_q) <= CREDITS);
+
+  result_held_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_res_tvalid && !m_res_tready |=> m_res_tvalid && $stable(
+      m_res_tdata
+  ));
+
+  exit_only_for_fence_read_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exit_valid |-> exit_o.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_READ, ery_pkg::TOK_FLUSH});
+
+  tree_results_only_for_keys :
+  assert property (@(posedge clk) disable iff (!rst_n) (|tree_hit || |tree_ecc) |-> is_key);
+`endif
+
+endmodule
