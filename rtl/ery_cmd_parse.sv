@@ -1,0 +1,533 @@
+module ery_cmd_parse #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 inject_en,
+    input  logic                                 cmd_valid,
+    output logic                                 cmd_ready,
+    input  logic            [ery_pkg::CMD_W-1:0] cmd_data,
+    input  logic            [              15:0] cmd_index,
+    input  logic                                 cmd_bus_error,
+    output logic                                 tok_push,
+    output ery_pkg::token_t                      tok_token,
+    input  logic                                 tok_space,
+    output logic                                 tok_commit,
+    output logic                                 tok_rollback,
+    output logic                                 cpl_valid,
+    input  logic                                 cpl_ready,
+    output ery_pkg::cpl_t                        cpl_data,
+    output logic                                 idle
+);
+
+  localparam int unsigned CMD_W = ery_pkg::CMD_W;
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned LIMIT_W = 17;
+  localparam int unsigned POS_W = 10;
+  localparam int unsigned CW_W = ery_pkg::RULE_CW_W;
+  localparam int unsigned LEVELS = 1 << ery_pkg::LEVEL_W;
+  localparam int unsigned VALUE_LSB = 128;
+  localparam int unsigned LENS_LSB = VALUE_LSB + ery_pkg::KEY_W;
+
+  localparam logic [7:0] ST_BUS_ERROR = 8'h11;
+
+  typedef logic [CMD_W-1:0] cmd_bits_t;
+  typedef logic [LEVELS-1:0][LIMIT_W-1:0] limits_t;
+
+  // reserved bits per opcode
+  function automatic cmd_bits_t field(int unsigned dword, int unsigned msb, int unsigned lsb);
+    cmd_bits_t bits;
+    bits = '0;
+    for (int unsigned i = lsb; i <= msb; i++) begin
+      bits[32*dword+i] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  function automatic cmd_bits_t nop_reserved();
+    return ~(field(0, 8, 0) | field(0, 31, 16));
+  endfunction
+
+  function automatic cmd_bits_t node_reserved();
+    cmd_bits_t bits;
+    bits = field(0, 15, 9) | field(1, 31, 24) | field(2, 15, 10) | field(2, 29, 26) |
+        field(3, 31, 0) | field(5, 3, 2) | field(5, 15, 8) | field(5, 31, 27);
+    for (int unsigned dword = 6; dword < 16; dword++) begin
+      bits |= field(dword, 31, 0);
+    end
+    return bits;
+  endfunction
+
+  function automatic cmd_bits_t slot_reserved();
+    return field(0, 15, 9) | field(1, 31, 27) | field(2, 15, 10) | field(2, 29, 26) |
+        field(3, 31, 17) | field(15, 31, 24);
+  endfunction
+
+  localparam cmd_bits_t NOP_RESERVED = nop_reserved();
+  localparam cmd_bits_t NODE_RESERVED = node_reserved();
+  localparam cmd_bits_t SLOT_RESERVED = slot_reserved();
+
+  // rows per level, and the highest child base a split may name
+  function automatic limits_t row_limits();
+    limits_t limits;
+    limits = '0;
+    for (int unsigned k = 0; k <= CFG.levels; k++) begin
+      limits[k] = LIMIT_W'(ery_pkg::level_rows(CFG, k));
+    end
+    return limits;
+  endfunction
+
+  function automatic limits_t split_limits();
+    limits_t limits;
+    limits = '0;
+    for (int unsigned k = 0; k < CFG.levels; k++) begin
+      limits[k] = LIMIT_W'(ery_pkg::level_rows(CFG, k + 1) - 1);
+    end
+    return limits;
+  endfunction
+
+  localparam limits_t ROW_LIMIT = row_limits();
+  localparam limits_t SPLIT_LIMIT = split_limits();
+  localparam logic [LIMIT_W-1:0] LEAF_LIMIT = LIMIT_W'(CFG.leaf_rows);
+  localparam logic [LIMIT_W-1:0] SPLIT_LEAF_LIMIT = LIMIT_W'(CFG.leaf_rows - 1);
+  localparam logic [LIMIT_W-1:0] FLOW_LIMIT = LIMIT_W'(CFG.flows);
+  localparam logic [LIMIT_W-1:0] TREE_LIMIT = LIMIT_W'(CFG.trees);
+  localparam logic [LIMIT_W-1:0] SLOT_LIMIT = LIMIT_W'(CFG.leaf_slots);
+  localparam logic [ery_pkg::LEVEL_W-1:0] LAST_LEVEL = ery_pkg::LEVEL_W'(CFG.levels);
+
+  typedef struct packed {
+    logic bus_error;
+    logic bad_opcode;
+    logic not_supported;
+    logic reserved;
+    logic bad_tree;
+    logic bad_level;
+    logic bad_row;
+    logic bad_slot;
+    logic bad_node;
+    logic bad_child;
+    logic bad_prefix;
+    logic bad_flow;
+    logic bad_inject;
+  } checks_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]          index;
+    logic [15:0]                 cmd_id;
+    logic [7:0]                  opcode;
+    logic                        node_write;
+    logic                        slot_write;
+    logic [ery_pkg::TREE_W-1:0]  tree;
+    logic [ery_pkg::LEVEL_W-1:0] level;
+    logic [ery_pkg::ROW_W-1:0]   row;
+    logic [ery_pkg::SLOT_W-1:0]  slot;
+    logic [1:0]                  inject_count;
+    logic [POS_W-1:0]            inject_pos0;
+    logic [POS_W-1:0]            inject_pos1;
+    logic [ery_pkg::RULE_W-1:0]  payload;
+  } checked_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]          index;
+    logic [15:0]                 cmd_id;
+    logic [6:0]                  opcode;
+    ery_pkg::cpl_status_e        status;
+    logic                        push;
+    logic                        node_write;
+    logic [ery_pkg::TREE_W-1:0]  tree;
+    logic [ery_pkg::LEVEL_W-1:0] level;
+    logic [ery_pkg::ROW_W-1:0]   row;
+    logic [ery_pkg::SLOT_W-1:0]  slot;
+    logic [1:0]                  inject_count;
+    logic [POS_W-1:0]            inject_pos0;
+    logic [POS_W-1:0]            inject_pos1;
+    logic [CW_W-1:0]             codeword;
+  } encoded_t;
+
+  // stage handshakes
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+  logic s5_valid_q;
+  logic s1_ready;
+  logic s2_ready;
+  logic s3_ready;
+  logic s4_ready;
+  logic s5_ready;
+  logic s1_load;
+  logic s2_load;
+  logic s3_load;
+  logic s4_load;
+  logic s4_done;
+
+  // input stage
+  logic [CMD_W-1:0] s1_cmd_q;
+  logic [INDEX_W-1:0] s1_index_q;
+  logic s1_bus_error_q;
+  logic prev_ovf_wr_q;
+
+  logic [5:0][31:0] dw;
+  logic [7:0] opcode;
+  logic chain;
+  logic [ery_pkg::TREE_W-1:0] tree;
+  logic [ery_pkg::LEVEL_W-1:0] level;
+  logic [15:0] row;
+  logic [ery_pkg::SLOT_W-1:0] slot;
+  logic [POS_W-1:0] inject_pos0;
+  logic [POS_W-1:0] inject_pos1;
+  logic [1:0] inject_count;
+  logic [ery_pkg::FLOW_W-1:0] flow;
+  logic flow_valid;
+  ery_pkg::node_t node;
+  ery_pkg::rule_t rule;
+  logic is_nop;
+  logic is_node;
+  logic is_slot;
+  logic is_write;
+  logic [LIMIT_W-1:0] inject_limit;
+  logic threshold_wide;
+  checks_t checks;
+  checked_t checked;
+
+  // check stage
+  checks_t s2_checks_q;
+  checked_t s2_q;
+  ery_pkg::cpl_status_e status;
+  logic [ery_pkg::NODE_CW_W-1:0] node_codeword;
+  logic [ery_pkg::RULE_CW_W-1:0] rule_codeword;
+
+  // encode stage
+  encoded_t s3_q;
+  logic [CW_W-1:0] flip;
+
+  // token stage
+  logic s4_push_q;
+  ery_pkg::token_t s4_token_q;
+  ery_pkg::cpl_t s4_cpl_q;
+  logic [INDEX_W-1:0] s4_index_q;
+
+  // completion stage
+  logic [INDEX_W-1:0] s5_index_q;
+
+  // stage flow
+  assign s5_ready  = !s5_valid_q || cpl_ready;
+  assign s4_done   = s4_valid_q && s5_ready && (!s4_push_q || tok_space);
+  assign s4_ready  = !s4_valid_q || s4_done;
+  assign s3_ready  = !s3_valid_q || s4_ready;
+  assign s2_ready  = !s2_valid_q || s3_ready;
+  assign s1_ready  = !s1_valid_q || s2_ready;
+  assign s1_load   = cmd_valid && s1_ready;
+  assign s2_load   = s1_valid_q && s2_ready;
+  assign s3_load   = s2_valid_q && s3_ready;
+  assign s4_load   = s3_valid_q && s4_ready;
+  assign cmd_ready = s1_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      if (s1_ready) begin
+        s1_valid_q <= cmd_valid;
+      end
+      if (s2_ready) begin
+        s2_valid_q <= s1_valid_q;
+      end
+      if (s3_ready) begin
+        s3_valid_q <= s2_valid_q;
+      end
+      if (s4_ready) begin
+        s4_valid_q <= s3_valid_q;
+      end
+      if (s5_ready) begin
+        s5_valid_q <= s4_done;
+      end
+    end
+  end
+
+  // input register
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s1_cmd_q       <= cmd_data;
+      s1_index_q     <= cmd_index;
+      s1_bus_error_q <= cmd_bus_error;
+    end
+  end
+
+  // field decode
+  assign dw = s1_cmd_q[191:0];
+  assign opcode = dw[0][7:0];
+  assign chain = dw[0][8];
+  assign tree = dw[1][3:0];
+  assign level = dw[1][7:4];
+  assign row = dw[1][23:8];
+  assign slot = dw[1][26:24];
+  assign inject_pos0 = dw[2][9:0];
+  assign inject_pos1 = dw[2][25:16];
+  assign inject_count = dw[2][31:30];
+  assign flow = dw[3][15:0];
+  assign flow_valid = dw[3][16];
+
+  assign node.kind = ery_pkg::node_kind_e'(dw[5][1:0]);
+  assign node.dim = dw[5][7:4];
+  assign node.threshold = dw[4];
+  assign node.child = dw[5][26:16];
+
+  assign rule.valid = flow_valid;
+  assign rule.flow = flow;
+  assign rule.value = s1_cmd_q[VALUE_LSB+:ery_pkg::KEY_W];
+  assign rule.lens = s1_cmd_q[LENS_LSB+:ery_pkg::LENS_W];
+
+  assign is_nop = (opcode == ery_pkg::OP_NOP);
+  assign is_node = (opcode == ery_pkg::OP_NODE_WR);
+  assign is_slot = (opcode == ery_pkg::OP_SLOT_WR);
+  assign is_write = is_node || is_slot;
+  assign inject_limit = is_node ? LIMIT_W'(ery_pkg::NODE_CW_W) : LIMIT_W'(ery_pkg::RULE_CW_W);
+
+  always_comb begin
+    unique case (node.dim)
+      ery_pkg::DIM_SRC_PORT, ery_pkg::DIM_DST_PORT: threshold_wide = |node.threshold[31:16];
+      ery_pkg::DIM_PROTO, ery_pkg::DIM_TCLASS: threshold_wide = |node.threshold[31:8];
+      default: threshold_wide = 1'b0;
+    endcase
+  end
+
+  // field checks
+  always_comb begin
+    checks = '0;
+    checks.bus_error = s1_bus_error_q;
+    checks.bad_opcode = (opcode > ery_pkg::OP_FLUSH)
+        || (opcode == ery_pkg::OP_OVF_MASK && !prev_ovf_wr_q);
+    checks.not_supported = !(is_nop || is_write) || chain;
+    checks.reserved = is_nop ? |(s1_cmd_q & NOP_RESERVED)
+        : is_node ? |(s1_cmd_q & NODE_RESERVED) : |(s1_cmd_q & SLOT_RESERVED);
+
+    if (is_write) begin
+      checks.bad_tree = (LIMIT_W'(tree) >= TREE_LIMIT);
+      checks.bad_inject = (inject_count == 2'd3)
+          || (inject_count != 2'd0 && !inject_en)
+          || (inject_count != 2'd0 && LIMIT_W'(inject_pos0) >= inject_limit)
+          || (inject_count == 2'd2 && LIMIT_W'(inject_pos1) >= inject_limit);
+    end
+
+    if (is_node) begin
+      checks.bad_level = (level > LAST_LEVEL);
+      checks.bad_row   = (LIMIT_W'(row) >= ROW_LIMIT[level]);
+      if (node.kind == ery_pkg::NODE_EMPTY) begin
+        checks.bad_node = (node.dim != '0) || (node.threshold != '0) || (node.child != '0);
+      end else begin
+        checks.bad_node = (node.dim > ery_pkg::DIM_TCLASS) || threshold_wide
+            || (node.kind == ery_pkg::NODE_SPLIT_NODE && level == LAST_LEVEL);
+      end
+      unique case (node.kind)
+        ery_pkg::NODE_LEAF: checks.bad_child = (LIMIT_W'(node.child) >= LEAF_LIMIT);
+        ery_pkg::NODE_SPLIT_LEAF: checks.bad_child = (LIMIT_W'(node.child) >= SPLIT_LEAF_LIMIT);
+        ery_pkg::NODE_SPLIT_NODE: checks.bad_child = (LIMIT_W'(node.child) >= SPLIT_LIMIT[level]);
+        default: checks.bad_child = 1'b0;
+      endcase
+    end
+
+    if (is_slot) begin
+      checks.bad_level = (level != '0);
+      checks.bad_row = (LIMIT_W'(row) >= LEAF_LIMIT);
+      checks.bad_slot = (LIMIT_W'(slot) >= SLOT_LIMIT);
+      checks.bad_prefix = (rule.lens.ctx_len > 6'd32) || (rule.lens.src_len > 8'd128)
+          || (rule.lens.dst_len > 8'd128) || (rule.lens.sport_len > 5'd16)
+          || (rule.lens.dport_len > 5'd16) || (rule.lens.proto_len > 4'd8)
+          || (rule.lens.tclass_len > 4'd8);
+      checks.bad_flow = flow_valid && (LIMIT_W'(flow) >= FLOW_LIMIT);
+    end
+  end
+
+  assign checked = '{
+          index: s1_index_q,
+          cmd_id: dw[0][31:16],
+          opcode: opcode,
+          node_write: is_node,
+          slot_write: is_slot,
+          tree: tree,
+          level: level,
+          row: row[ery_pkg::ROW_W-1:0],
+          slot: is_node ? '0 : slot,
+          inject_count: inject_count,
+          inject_pos0: inject_pos0,
+          inject_pos1: inject_pos1,
+          payload: is_node ? ery_pkg::RULE_W'(node) : rule
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_ovf_wr_q <= 1'b0;
+    end else if (s2_load) begin
+      prev_ovf_wr_q <= !s1_bus_error_q && (opcode == ery_pkg::OP_OVF_WR);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_load) begin
+      s2_checks_q <= checks;
+      s2_q        <= checked;
+    end
+  end
+
+  // status, first failing check wins
+  always_comb begin
+    priority casez (s2_checks_q)
+      13'b1????????????: status = ery_pkg::cpl_status_e'(ST_BUS_ERROR);
+      13'b01???????????: status = ery_pkg::ST_BAD_OPCODE;
+      13'b001??????????: status = ery_pkg::ST_NOT_SUPPORTED;
+      13'b0001?????????: status = ery_pkg::ST_RESERVED;
+      13'b00001????????: status = ery_pkg::ST_BAD_TREE;
+      13'b000001???????: status = ery_pkg::ST_BAD_LEVEL;
+      13'b0000001??????: status = ery_pkg::ST_BAD_ROW;
+      13'b00000001?????: status = ery_pkg::ST_BAD_SLOT;
+      13'b000000001????: status = ery_pkg::ST_BAD_NODE;
+      13'b0000000001???: status = ery_pkg::ST_BAD_CHILD;
+      13'b00000000001??: status = ery_pkg::ST_BAD_PREFIX;
+      13'b000000000001?: status = ery_pkg::ST_BAD_FLOW;
+      13'b0000000000001: status = ery_pkg::ST_BAD_INJECT;
+      default: status = ery_pkg::ST_OK;
+    endcase
+  end
+
+  // codewords
+  ery_secded_enc #(
+      .DATA_W(ery_pkg::NODE_W)
+  ) u_node_enc (
+      .data    (s2_q.payload[ery_pkg::NODE_W-1:0]),
+      .codeword(node_codeword)
+  );
+
+  ery_secded_enc #(
+      .DATA_W(ery_pkg::RULE_W)
+  ) u_rule_enc (
+      .data    (s2_q.payload),
+      .codeword(rule_codeword)
+  );
+
+  always_ff @(posedge clk) begin
+    if (s3_load) begin
+      s3_q <= '{
+          index: s2_q.index,
+          cmd_id: s2_checks_q.bus_error ? '0 : s2_q.cmd_id,
+          opcode: s2_checks_q.bus_error ? '0 : s2_q.opcode[6:0],
+          status: status,
+          push: (status == ery_pkg::ST_OK) && (s2_q.node_write || s2_q.slot_write),
+          node_write: s2_q.node_write,
+          tree: s2_q.tree,
+          level: s2_q.level,
+          row: s2_q.row,
+          slot: s2_q.slot,
+          inject_count: s2_q.inject_count,
+          inject_pos0: s2_q.inject_pos0,
+          inject_pos1: s2_q.inject_pos1,
+          codeword: s2_q.node_write ? CW_W'(node_codeword) : rule_codeword
+      };
+    end
+  end
+
+  // error injection
+  always_comb begin
+    flip = '0;
+    if (s3_q.inject_count != 2'd0) begin
+      flip = CW_W'(1) << s3_q.inject_pos0;
+    end
+    if (s3_q.inject_count == 2'd2) begin
+      flip ^= CW_W'(1) << s3_q.inject_pos1;
+    end
+  end
+
+  // token and completion record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_push_q <= 1'b0;
+    end else if (s4_load) begin
+      s4_push_q <= s3_q.push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_load) begin
+      s4_index_q <= s3_q.index;
+      s4_token_q <= '{
+          op: s3_q.node_write ? ery_pkg::TOK_NODE_WR : ery_pkg::TOK_SLOT_WR,
+          tree: s3_q.tree,
+          level: s3_q.level,
+          row: s3_q.row,
+          slot: s3_q.slot,
+          data: s3_q.codeword ^ flip,
+          cpl_tag: s3_q.index[ery_pkg::CPL_TAG_W-1:0],
+          last: 1'b1,
+          batch_len: ery_pkg::BATCH_LEN_W'(1)
+      };
+      s4_cpl_q <= '{
+          cmd_id: s3_q.cmd_id,
+          status: s3_q.status,
+          opcode: s3_q.opcode,
+          packets: '0,
+          bytes: '0
+      };
+    end
+  end
+
+  // token push and commit
+  assign tok_push = s4_valid_q && s4_push_q && tok_space && s5_ready;
+  assign tok_token = s4_token_q;
+  assign tok_commit = tok_push && s4_token_q.last;
+
+  // chained commands are rejected, so no entry is ever left uncommitted
+  assign tok_rollback = 1'b0;
+
+  // completion register
+  // A write completes in the cycle after its token is pushed and committed.
+  always_ff @(posedge clk) begin
+    if (s4_done) begin
+      cpl_data   <= s4_cpl_q;
+      s5_index_q <= s4_index_q;
+    end
+  end
+
+  assign cpl_valid = s5_valid_q;
+  assign idle = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q;
+
+`ifndef SYNTHESIS
+  logic [INDEX_W-1:0] last_cpl_index_q;
+  logic cpl_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_seen_q <= 1'b0;
+      last_cpl_index_q <= '0;
+    end else if (cpl_valid && cpl_ready) begin
+      cpl_seen_q <= 1'b1;
+      last_cpl_index_q <= s5_index_q;
+    end
+  end
+
+  cpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_data
+  ));
+
+  push_with_space :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_space);
+
+  push_only_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_push |-> s4_cpl_q.status == ery_pkg::ST_OK);
+
+  nothing_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_commit);
+
+  cpl_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_ready && cpl_seen_q
+      |-> s5_index_q == last_cpl_index_q + 1'b1 || s5_index_q == '0);
+`endif
+
+endmodule
