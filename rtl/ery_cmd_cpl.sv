@@ -1,0 +1,336 @@
+module ery_cmd_cpl #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  ery_pkg::reg_cfg_t                           reg_cfg,
+    input  logic                                        cpl_valid,
+    output logic                                        cpl_ready,
+    input  ery_pkg::cpl_t                               cpl_data,
+    output logic              [  ery_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic              [ery_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic              [                    7:0] m_axi_awlen,
+    output logic              [                    2:0] m_axi_awsize,
+    output logic              [                    1:0] m_axi_awburst,
+    output logic                                        m_axi_awlock,
+    output logic              [                    3:0] m_axi_awcache,
+    output logic              [                    2:0] m_axi_awprot,
+    output logic                                        m_axi_awvalid,
+    input  logic                                        m_axi_awready,
+    output logic              [ery_pkg::AXI_DATA_W-1:0] m_axi_wdata,
+    output logic              [ery_pkg::AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                        m_axi_wlast,
+    output logic                                        m_axi_wvalid,
+    input  logic                                        m_axi_wready,
+    input  logic              [  ery_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic              [                    1:0] m_axi_bresp,
+    input  logic                                        m_axi_bvalid,
+    output logic                                        m_axi_bready,
+    output logic              [                   15:0] cpl_credit,
+    output logic                                        cpl_accepted,
+    output logic              [                   15:0] cpl_tail,
+    output logic                                        cpl_written,
+    output logic                                        cmd_rejected,
+    output logic                                        cpl_write_error,
+    output logic                                        idle
+);
+
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned ENTRY_W = ery_pkg::CPL_BYTES * 8;
+  localparam int unsigned ENTRY_SHIFT = $clog2(ery_pkg::CPL_BYTES);
+  localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned PAGE_ENTRIES_W = PAGE_SHIFT - ENTRY_SHIFT;
+  localparam int unsigned PAGE_W = INDEX_W - PAGE_ENTRIES_W;
+  localparam int unsigned HIGH_LSB = PAGE_SHIFT + PAGE_W;
+  localparam int unsigned ADDR_W = ery_pkg::AXI_ADDR_W;
+  localparam int unsigned LANES = ery_pkg::AXI_DATA_W / ENTRY_W;
+  localparam int unsigned ENTRY_STRB_W = ery_pkg::CPL_BYTES;
+  localparam int unsigned DEPTH = CFG.cpl_entries;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  // Writes in flight are bounded only by this count. It covers a 256-cycle write response
+  // latency at one completion every two cycles, the most that the fetch can deliver.
+  localparam int unsigned OUTSTANDING = 128;
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned FLAG_W = $clog2(OUTSTANDING);
+
+  if (LANES != 2) begin : g_lanes_check
+    $error("ery_cmd_cpl: a data beat must hold exactly two completion entries");
+  end
+
+  // Flush counts do not travel with the parser's record, so the buffer keeps only the first
+  // dword's fields.
+  typedef struct packed {
+    logic [15:0]          cmd_id;
+    ery_pkg::cpl_status_e status;
+    logic [6:0]           opcode;
+  } entry_t;
+
+  logic                         active_q;
+  logic   [        INDEX_W-1:0] ring_mask_q;
+
+  // buffer
+  logic                         buf_push;
+  logic                         buf_pop;
+  logic                         buf_full;
+  logic                         buf_empty;
+  logic   [        COUNT_W-1:0] buf_count;
+  entry_t                       buf_head;
+
+  // credit
+  logic   [        INDEX_W-1:0] accept_ptr_q;
+  logic   [        INDEX_W-1:0] credit_q;
+  logic                         accepted_q;
+  logic                         accepted_qq;
+
+  // write issue
+  logic   [        INDEX_W-1:0] wr_ptr_q;
+  logic   [        INDEX_W-1:0] wr_next_q;
+  logic                         phase_q;
+  logic                         ring_room;
+  logic                         slot_free;
+  logic                         issue;
+  logic   [               31:0] entry_dw0;
+  logic   [           PAGE_W:0] page_sum;
+  logic   [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
+  logic   [        ENTRY_W-1:0] entry;
+  logic   [  OUTSTANDING_W-1:0] outstanding_q;
+  logic   [    OUTSTANDING-1:0] rejected_q;
+
+  // responses
+  logic                         b_take;
+  logic   [        INDEX_W-1:0] tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q    <= 1'b0;
+      ring_mask_q <= '0;
+    end else begin
+      active_q    <= 1'b1;
+      ring_mask_q <= ~({INDEX_W{1'b1}} << reg_cfg.cpl_size_log2);
+    end
+  end
+
+  // completion buffer
+  assign cpl_ready = !buf_full;
+  assign buf_push  = cpl_valid && cpl_ready;
+
+  ery_fifo #(
+      .T(entry_t),
+      .DEPTH(DEPTH)
+  ) u_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (buf_push),
+      .push_data('{cmd_id: cpl_data.cmd_id, status: cpl_data.status, opcode: cpl_data.opcode}),
+      .full     (buf_full),
+      .pop      (buf_pop),
+      .pop_data (buf_head),
+      .empty    (buf_empty),
+      .count    (buf_count)
+  );
+
+  // ring credit
+  // The credit counts ring slots not yet promised to a completion. It is registered, so an
+  // accepted completion leaves it two cycles later, and cpl_accepted is delayed to the same
+  // cycle so that the fetch never sees the credit before the matching pulse.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_ptr_q <= '0;
+      credit_q     <= '0;
+      accepted_q   <= 1'b0;
+      accepted_qq  <= 1'b0;
+    end else begin
+      if (buf_push) begin
+        accept_ptr_q <= (accept_ptr_q + 1'b1) & ring_mask_q;
+      end
+      credit_q    <= ~(accept_ptr_q - reg_cfg.cpl_head) & ring_mask_q;
+      accepted_q  <= buf_push;
+      accepted_qq <= accepted_q;
+    end
+  end
+
+  assign cpl_credit = credit_q;
+  assign cpl_accepted = accepted_qq;
+
+  // write issue
+  assign ring_room = (wr_next_q != reg_cfg.cpl_head);
+  assign slot_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
+  assign issue = !buf_empty && ring_room && slot_free
+      && (outstanding_q < OUTSTANDING_W'(OUTSTANDING));
+  assign buf_pop = issue;
+
+  assign entry_dw0 = {phase_q, buf_head.opcode, buf_head.status, buf_head.cmd_id};
+  assign entry = {{(ENTRY_W - 32) {1'b0}}, entry_dw0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q  <= '0;
+      wr_next_q <= 16'd1;
+      phase_q   <= 1'b1;
+    end else if (issue) begin
+      wr_ptr_q  <= wr_next_q;
+      wr_next_q <= (wr_next_q + 1'b1) & ring_mask_q;
+      if (wr_next_q == '0) begin
+        phase_q <= !phase_q;
+      end
+    end
+  end
+
+  // The ring base is 4 KB aligned and a ring holds at most 1 MB, so the entry offset is added
+  // to eight page bits and the carry selects a registered increment of the bits above. The
+  // increment lags the base by a cycle, which is safe because the base only changes while
+  // fetching is disabled.
+  assign page_sum = {1'b0, reg_cfg.cpl_base[HIGH_LSB-1:PAGE_SHIFT]}
+      + {1'b0, wr_ptr_q[INDEX_W-1:PAGE_ENTRIES_W]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_high_next_q <= '0;
+    end else begin
+      base_high_next_q <= reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_awvalid <= 1'b0;
+      m_axi_awaddr  <= '0;
+      m_axi_wvalid  <= 1'b0;
+      m_axi_wdata   <= '0;
+      m_axi_wstrb   <= '0;
+    end else begin
+      if (issue) begin
+        m_axi_awvalid <= 1'b1;
+        m_axi_awaddr <= {
+          page_sum[PAGE_W] ? base_high_next_q : reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB],
+          page_sum[PAGE_W-1:0],
+          wr_ptr_q[PAGE_ENTRIES_W-1:0],
+          ENTRY_SHIFT'(0)
+        };
+      end else if (m_axi_awready) begin
+        m_axi_awvalid <= 1'b0;
+      end
+      if (issue) begin
+        m_axi_wvalid <= 1'b1;
+        m_axi_wdata <= {LANES{entry}};
+        m_axi_wstrb  <= wr_ptr_q[0] ? {{ENTRY_STRB_W{1'b1}}, {ENTRY_STRB_W{1'b0}}}
+            : {{ENTRY_STRB_W{1'b0}}, {ENTRY_STRB_W{1'b1}}};
+      end else if (m_axi_wready) begin
+        m_axi_wvalid <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_awid    = ery_pkg::AXI_ID_CPL;
+  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awsize  = 3'(ENTRY_SHIFT);
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_wlast   = 1'b1;
+
+  // write responses
+  // Responses of one ID return in order, so the oldest write is always the one answered.
+  assign m_axi_bready = active_q;
+  assign b_take = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      tail_q        <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(b_take);
+      if (b_take) begin
+        tail_q <= (tail_q + 1'b1) & ring_mask_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rejected_q[wr_ptr_q[FLAG_W-1:0]] <= (buf_head.status != ery_pkg::ST_OK);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_written     <= 1'b0;
+      cmd_rejected    <= 1'b0;
+      cpl_write_error <= 1'b0;
+    end else begin
+      cpl_written     <= b_take;
+      cmd_rejected    <= b_take && rejected_q[tail_q[FLAG_W-1:0]];
+      cpl_write_error <= b_take && m_axi_bresp[1];
+    end
+  end
+
+  assign cpl_tail = tail_q;
+  assign idle = buf_empty && (outstanding_q == '0);
+
+  logic unused_cpl;
+  assign unused_cpl = ^{
+    reg_cfg, cpl_data.packets, cpl_data.bytes, m_axi_bid, m_axi_bresp[0], buf_count
+  };
+
+`ifndef SYNTHESIS
+  logic [INDEX_W-1:0] aw_index_q;
+  logic [INDEX_W-1:0] last_aw_index_q;
+  logic aw_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_index_q      <= '0;
+      last_aw_index_q <= '0;
+      aw_seen_q       <= 1'b0;
+    end else begin
+      if (issue) begin
+        aw_index_q <= wr_ptr_q;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        last_aw_index_q <= aw_index_q;
+        aw_seen_q       <= 1'b1;
+      end
+    end
+  end
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ));
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb}
+  ));
+
+  strobe_matches_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && m_axi_wvalid |-> m_axi_wstrb[ENTRY_STRB_W] == m_axi_awaddr[ENTRY_SHIFT]);
+
+  never_into_full_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> ((wr_ptr_q + 1'b1) & ring_mask_q) != reg_cfg.cpl_head);
+
+  writes_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && m_axi_awready && aw_seen_q
+      |-> aw_index_q == ((last_aw_index_q + 1'b1) & ring_mask_q));
+
+  outstanding_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding_q <= OUTSTANDING_W'(OUTSTANDING) && (b_take -> outstanding_q != '0));
+
+  b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid |-> m_axi_bid == ery_pkg::AXI_ID_CPL);
+
+  credit_never_over_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_push |-> ((accept_ptr_q + 1'b1) & ring_mask_q) != reg_cfg.cpl_head);
+`endif
+
+endmodule
