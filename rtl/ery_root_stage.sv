@@ -1,0 +1,169 @@
+module ery_root_stage #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned TREE = 0,
+    parameter type slot_t = ery_pkg::slot_t,
+    parameter type walk_t = ery_pkg::walk_t
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  slot_t         slot_i,
+    input  ery_pkg::key_t key_i,
+    output walk_t         walk_o
+);
+
+  localparam int unsigned NODE_W = ery_pkg::NODE_W;
+  localparam int unsigned NODE_CW_W = ery_pkg::NODE_CW_W;
+  localparam int unsigned ROW_W = ery_pkg::ROW_W;
+  localparam int unsigned SYNDROME_W = ery_pkg::NODE_R + 1;
+  localparam int unsigned LEVEL1_ROWS = ery_pkg::level_rows(CFG, 1);
+
+  if (TREE >= CFG.trees) begin : g_bad_tree
+    $error("ery_root_stage: tree %0d outside the configured %0d trees", TREE, CFG.trees);
+  end
+
+  ery_pkg::token_t token;
+  logic is_key;
+  logic root_write;
+
+  logic [NODE_CW_W-1:0] root_q;
+  ery_pkg::node_t root;
+  logic [NODE_W-1:0] checked_data;
+  logic [SYNDROME_W-1:0] syndrome;
+  logic root_err;
+  logic err_single;
+  logic err_double;
+
+  logic key_q;
+  logic err_q;
+  ery_pkg::node_kind_e kind_q;
+  logic [ery_pkg::THRESH_W-1:0] value_q;
+  logic [ery_pkg::THRESH_W-1:0] threshold_q;
+  logic [ROW_W-1:0] child_q;
+  logic [ROW_W-1:0] child_next_q;
+
+  logic go_right;
+  walk_t walk_next;
+
+  // slot decode
+  assign token = ery_pkg::slot_token(slot_i);
+  assign is_key = (slot_i.kind == ery_pkg::SLOT_KEY);
+  assign root_write = (slot_i.kind == ery_pkg::SLOT_TOKEN)
+      && (token.op == ery_pkg::TOK_NODE_WR)
+      && (token.tree == ery_pkg::TREE_W'(TREE))
+      && (token.level == '0);
+
+  // root node register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_q <= '0;
+    end else if (root_write) begin
+      root_q <= token.data[NODE_CW_W-1:0];
+    end
+  end
+
+  assign root = ery_pkg::node_t'(root_q[NODE_W-1:0]);
+
+  ery_secded_dec #(
+      .DATA_W(NODE_W)
+  ) u_check (
+      .codeword  (root_q),
+      .data      (checked_data),
+      .syndrome  (syndrome),
+      .err_any   (root_err),
+      .err_single(err_single),
+      .err_double(err_double)
+  );
+
+  // field select
+  // take the whole node with the key, because a root write one slot behind must not change
+  // the threshold or child under its compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_q <= 1'b0;
+    end else begin
+      key_q <= is_key;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_key) begin
+      err_q <= root_err;
+      kind_q <= root.kind;
+      value_q <= ery_pkg::key_dim(key_i, root.dim);
+      threshold_q <= root.threshold;
+      child_q <= root.child;
+      child_next_q <= root.child + 1'b1;
+    end
+  end
+
+  // compare and next address
+  assign go_right = (value_q > threshold_q);
+
+  always_comb begin
+    walk_next = '0;
+    if (key_q) begin
+      if (err_q) begin
+        walk_next.ecc_err = 1'b1;
+      end else begin
+        unique case (kind_q)
+          ery_pkg::NODE_LEAF: begin
+            walk_next.at_leaf = 1'b1;
+            walk_next.row = child_q;
+          end
+          ery_pkg::NODE_SPLIT_NODE: begin
+            walk_next.walking = 1'b1;
+            walk_next.row = go_right ? child_next_q : child_q;
+          end
+          ery_pkg::NODE_SPLIT_LEAF: begin
+            walk_next.at_leaf = 1'b1;
+            walk_next.row = go_right ? child_next_q : child_q;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_o <= '0;
+    end else begin
+      walk_o <= walk_next;
+    end
+  end
+
+  logic unused_root;
+  assign unused_root = ^{
+    token.row,
+    token.slot,
+    token.data[ery_pkg::RULE_CW_W-1:NODE_CW_W],
+    token.cpl_tag,
+    token.last,
+    token.batch_len,
+    checked_data,
+    syndrome,
+    err_single,
+    err_double
+  };
+
+`ifndef SYNTHESIS
+  only_keys_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_next.walking || walk_next.at_leaf || walk_next.ecc_err) |-> key_q);
+
+  walk_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {walk_o.walking, walk_o.at_leaf, walk_o.ecc_err}
+  ));
+
+  root_child_in_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_o.walking |-> walk_o.row < ROW_W'(LEVEL1_ROWS));
+
+  leaf_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_o.at_leaf |-> walk_o.row < ROW_W'(CFG.leaf_rows));
+`endif
+
+endmodule
