@@ -1,0 +1,349 @@
+module ery_pce_top #(
+    parameter int unsigned SIZE = 0
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              s0_key_tvalid,
+    output logic                              s0_key_tready,
+    input  logic [        ery_pkg::KEY_W-1:0] s0_key_tdata,
+    input  logic [                      29:0] s0_key_tuser,
+    input  logic                              s1_key_tvalid,
+    output logic                              s1_key_tready,
+    input  logic [        ery_pkg::KEY_W-1:0] s1_key_tdata,
+    input  logic [                      29:0] s1_key_tuser,
+    output logic                              m0_res_tvalid,
+    input  logic                              m0_res_tready,
+    output logic [     ery_pkg::RESULT_W-1:0] m0_res_tdata,
+    output logic                              m1_res_tvalid,
+    input  logic                              m1_res_tready,
+    output logic [     ery_pkg::RESULT_W-1:0] m1_res_tdata,
+    output logic [     ery_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic [   ery_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [                       7:0] m_axi_awlen,
+    output logic [                       2:0] m_axi_awsize,
+    output logic [                       1:0] m_axi_awburst,
+    output logic                              m_axi_awlock,
+    output logic [                       3:0] m_axi_awcache,
+    output logic [                       2:0] m_axi_awprot,
+    output logic                              m_axi_awvalid,
+    input  logic                              m_axi_awready,
+    output logic [   ery_pkg::AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [   ery_pkg::AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                              m_axi_wlast,
+    output logic                              m_axi_wvalid,
+    input  logic                              m_axi_wready,
+    input  logic [     ery_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic [                       1:0] m_axi_bresp,
+    input  logic                              m_axi_bvalid,
+    output logic                              m_axi_bready,
+    output logic [     ery_pkg::AXI_ID_W-1:0] m_axi_arid,
+    output logic [   ery_pkg::AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [                       7:0] m_axi_arlen,
+    output logic [                       2:0] m_axi_arsize,
+    output logic [                       1:0] m_axi_arburst,
+    output logic                              m_axi_arlock,
+    output logic [                       3:0] m_axi_arcache,
+    output logic [                       2:0] m_axi_arprot,
+    output logic                              m_axi_arvalid,
+    input  logic                              m_axi_arready,
+    input  logic [     ery_pkg::AXI_ID_W-1:0] m_axi_rid,
+    input  logic [   ery_pkg::AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [                       1:0] m_axi_rresp,
+    input  logic                              m_axi_rlast,
+    input  logic                              m_axi_rvalid,
+    output logic                              m_axi_rready,
+    input  logic [  ery_pkg::AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [                       2:0] s_axil_awprot,
+    input  logic                              s_axil_awvalid,
+    output logic                              s_axil_awready,
+    input  logic [  ery_pkg::AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [ery_pkg::AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                              s_axil_wvalid,
+    output logic                              s_axil_wready,
+    output logic [                       1:0] s_axil_bresp,
+    output logic                              s_axil_bvalid,
+    input  logic                              s_axil_bready,
+    input  logic [  ery_pkg::AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [                       2:0] s_axil_arprot,
+    input  logic                              s_axil_arvalid,
+    output logic                              s_axil_arready,
+    output logic [  ery_pkg::AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                       1:0] s_axil_rresp,
+    output logic                              s_axil_rvalid,
+    input  logic                              s_axil_rready,
+    output logic                              irq
+);
+
+  localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
+
+  if (!ery_pkg::cfg_ok(CFG)) begin : g_bad_config
+    $error("ery_pce_top: configuration for SIZE %0d fails its checks", SIZE);
+  end
+
+  logic                                             rst_n_sync;
+
+  ery_pkg::reg_cfg_t                                reg_cfg;
+  ery_pkg::reg_status_t                             reg_status;
+  ery_pkg::lane_events_t [                     1:0] lane_events;
+  logic                                             cmd_doorbell;
+  logic                                             cpl_doorbell;
+
+  logic                                             cmd_valid;
+  logic                                             cmd_ready;
+  logic                  [      ery_pkg::CMD_W-1:0] cmd_data;
+  logic                  [                    15:0] cmd_index;
+  logic                                             cmd_bus_error;
+  logic                                             fetch_idle;
+  logic                                             parse_idle;
+  logic                                             cpl_idle;
+  logic                                             cpl_valid;
+  logic                                             cpl_ready;
+  ery_pkg::cpl_t                                    cpl_data;
+  logic                  [                    15:0] cpl_credit;
+  logic                                             cpl_accepted;
+  logic                                             cpl_write_error;
+  logic                  [                    15:0] cmd_head;
+  logic                  [                    15:0] cpl_tail;
+  logic                                             cpl_written;
+  logic                                             cmd_rejected;
+
+  logic                                             tok_push;
+  ery_pkg::token_t                                  tok_token;
+  logic                                             tok_space;
+  logic                                             tok_commit;
+  logic                                             tok_rollback;
+
+  logic                                             tok_valid;
+  ery_pkg::token_t                                  tok_head;
+  logic                                             tok_pop;
+  logic                                             init_done;
+  ery_pkg::slot_t                                   lane_slot;
+  logic                                             res_credit_return;
+  logic                                             exit_valid;
+  ery_pkg::token_exit_t                             exit_token;
+  logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask;
+
+  logic                                             unused_lane1;
+  logic                                             unused_exit;
+  logic                                             unused_status;
+
+  // reset
+  ery_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  // registers
+  ery_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .cfg_o         (reg_cfg),
+      .cmd_doorbell  (cmd_doorbell),
+      .cpl_doorbell  (cpl_doorbell),
+      .status_i      (reg_status),
+      .lane_events_i (lane_events),
+      .irq           (irq)
+  );
+
+  // register status
+  always_comb begin
+    reg_status = '0;
+    reg_status.init_done = init_done;
+    reg_status.cmd_head = cmd_head;
+    reg_status.cpl_tail = cpl_tail;
+    reg_status.cpl_written = cpl_written;
+    reg_status.cmd_rejected = cmd_rejected;
+    reg_status.cmd_completed = cpl_written;
+    reg_status.cmd_idle = fetch_idle && parse_idle && cpl_idle;
+    reg_status.live_mask0 = live_mask;
+    reg_status.live_mask1 = ery_pkg::live_mask_reset(CFG);
+  end
+
+  assign lane_events[1] = '0;
+
+  // command fetch
+  ery_cmd_fetch #(
+      .CFG(CFG)
+  ) u_cmd_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .reg_cfg      (reg_cfg),
+      .init_done    (init_done),
+      .cpl_credit   (cpl_credit),
+      .cpl_accepted (cpl_accepted),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .cmd_valid    (cmd_valid),
+      .cmd_ready    (cmd_ready),
+      .cmd_data     (cmd_data),
+      .cmd_index    (cmd_index),
+      .cmd_bus_error(cmd_bus_error),
+      .cmd_head     (cmd_head),
+      .idle         (fetch_idle)
+  );
+
+  // command parse
+  ery_cmd_parse #(
+      .CFG(CFG)
+  ) u_cmd_parse (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .inject_en    (reg_cfg.inject_en),
+      .cmd_valid    (cmd_valid),
+      .cmd_ready    (cmd_ready),
+      .cmd_data     (cmd_data),
+      .cmd_index    (cmd_index),
+      .cmd_bus_error(cmd_bus_error),
+      .tok_push     (tok_push),
+      .tok_token    (tok_token),
+      .tok_space    (tok_space),
+      .tok_commit   (tok_commit),
+      .tok_rollback (tok_rollback),
+      .cpl_valid    (cpl_valid),
+      .cpl_ready    (cpl_ready),
+      .cpl_data     (cpl_data),
+      .idle         (parse_idle)
+  );
+
+  // completions
+  ery_cmd_cpl #(
+      .CFG(CFG)
+  ) u_cmd_cpl (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .reg_cfg        (reg_cfg),
+      .cpl_valid      (cpl_valid),
+      .cpl_ready      (cpl_ready),
+      .cpl_data       (cpl_data),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .cpl_credit     (cpl_credit),
+      .cpl_accepted   (cpl_accepted),
+      .cpl_tail       (cpl_tail),
+      .cpl_written    (cpl_written),
+      .cmd_rejected   (cmd_rejected),
+      .cpl_write_error(cpl_write_error),
+      .idle           (cpl_idle)
+  );
+
+  // lane 0 tokens
+  ery_token_fifo #(
+      .CFG(CFG)
+  ) u_tokens0 (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .push_valid(tok_push),
+      .push_token(tok_token),
+      .push_ready(tok_space),
+      .commit    (tok_commit),
+      .rollback  (tok_rollback),
+      .head_valid(tok_valid),
+      .head      (tok_head),
+      .pop       (tok_pop)
+  );
+
+  // lane 0 admission
+  ery_admit #(
+      .CFG(CFG)
+  ) u_admit0 (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .s_key_tvalid     (s0_key_tvalid),
+      .s_key_tready     (s0_key_tready),
+      .s_key_tdata      (s0_key_tdata),
+      .s_key_tuser      (s0_key_tuser),
+      .tok_valid        (tok_valid),
+      .tok_head         (tok_head),
+      .tok_pop          (tok_pop),
+      .res_credit_return(res_credit_return),
+      .token_share      (reg_cfg.token_share),
+      .init_done        (init_done),
+      .slot_out         (lane_slot)
+  );
+
+  // lane 0 pipeline
+  ery_lane #(
+      .CFG(CFG)
+  ) u_lane0 (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .slot_i           (lane_slot),
+      .m_res_tvalid     (m0_res_tvalid),
+      .m_res_tready     (m0_res_tready),
+      .m_res_tdata      (m0_res_tdata),
+      .res_credit_return(res_credit_return),
+      .exit_valid       (exit_valid),
+      .exit_o           (exit_token),
+      .live_mask_o      (live_mask),
+      .events_o         (lane_events[0])
+  );
+
+  // lane 1 is not built
+  // its key input never becomes ready and its result output never becomes valid, so the lane 1
+  // inputs are left unread on purpose
+  assign s1_key_tready = 1'b0;
+  assign m1_res_tvalid = 1'b0;
+  assign m1_res_tdata  = '0;
+  assign unused_lane1  = ^{s1_key_tvalid, s1_key_tdata, s1_key_tuser, m1_res_tready};
+
+  // the parser rejects fence, read and flush commands in this build, so no token exits yet
+  assign unused_exit   = ^{exit_valid, exit_token};
+
+  // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
+  // completion write error has no status field yet
+  assign unused_status = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
+
+endmodule
