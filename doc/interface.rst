@@ -1,0 +1,1617 @@
+Interface
+=========
+
+``ery_pce_top`` is the whole classifier. Each of its two lanes takes one 336-bit key per cycle on an
+AXI4-Stream input and returns one 72-bit result per key on its own AXI4-Stream output, in key order and
+after a fixed latency. The host changes the tables by writing commands into a ring in its own memory.
+The block fetches them through a 256-bit AXI4 master, turns each accepted command into an update token
+that travels both lanes between the keys, and writes a completion for every command back to host memory.
+Configuration, counters and interrupts sit behind an AXI4-Lite slave.
+
+Every rule in this document is stated for the complete block. The present build leaves some units out,
+and the section `Features absent from this build`_ lists how it answers in their place.
+
+Configuration
+-------------
+
+The top-level parameter ``SIZE`` selects one of two configurations. Every format, field width and
+register offset is the same in both, and only the array sizes and the latency change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - ``SIZE`` = 0 (full)
+     - ``SIZE`` = 1 (reduced)
+   * - trees per lane (the last is the spare)
+     - 9
+     - 4
+   * - SRAM levels below the root
+     - 11
+     - 4
+   * - rows of level k (1 to levels)
+     - min(2^k, 1024)
+     - 2^k
+   * - leaf rows per tree, slots per row
+     - 1,280, 8
+     - 32, 8
+   * - flows
+     - 65,536
+     - 1,024
+   * - overflow entries per lane
+     - 128
+     - 16
+   * - token FIFO depth per lane
+     - 128
+     - 32
+   * - largest batch (tokens)
+     - 64
+     - 16
+   * - latency LAT (cycles)
+     - 45
+     - 24
+   * - result credits per lane
+     - 46
+     - 25
+   * - live mask after reset
+     - 0x0FF
+     - 0x007
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - clock, 575 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - reset, active low, asserted asynchronously and released through a synchronizer
+   * - ``s0_key_tvalid``, ``s0_key_tready``
+     - in, out
+     - 1
+     - lane 0 key handshake, ``tready`` is driven from a register
+   * - ``s0_key_tdata``
+     - in
+     - 336
+     - lane 0 key
+   * - ``s0_key_tuser``
+     - in
+     - 30
+     - lane 0 frame length in bytes [29:16] and tag [15:0]
+   * - ``s1_key_*``
+     - 
+     - 
+     - lane 1 key input, as lane 0
+   * - ``m0_res_tvalid``, ``m0_res_tready``
+     - out, in
+     - 1
+     - lane 0 result handshake
+   * - ``m0_res_tdata``
+     - out
+     - 72
+     - lane 0 result
+   * - ``m1_res_*``
+     - 
+     - 
+     - lane 1 result output, as lane 0
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master for the host rings and read-back buffers (table below)
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave for the registers (table below)
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled interrupt status bit is set
+
+The AXI4-Stream interfaces have no ``tlast``, ``tkeep`` or ``tid``. Every transfer is one key or one
+result.
+
+.. list-table:: AXI4 master (ID 4 bits, address 64 bits, data 256 bits)
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - 1 completion, 2 read-back data, 3 export record
+   * - ``m_axi_awaddr``
+     - out
+     - 64
+     - byte address
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - 0 or 1
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - 4 (16 bytes) for completions, 5 (32 bytes) otherwise
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - INCR
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - 0b0011
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - 0
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - write data
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - byte strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat of a burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - write response, bit 1 set is an error
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - 0 command fetch
+   * - ``m_axi_araddr``
+     - out
+     - 64
+     - byte address
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - 1 to 15, two beats per command
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - 5 (32 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - INCR
+   * - ``m_axi_arlock``
+     - out
+     - 1
+     - 0
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - 0b0011
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - 0
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - read response, bit 1 set is an error
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - last beat of a burst
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - read data handshake
+
+.. list-table:: AXI4-Lite slave (address 12 bits, data 32 bits)
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``s_axil_awaddr``, ``s_axil_awprot``
+     - in
+     - 12, 3
+     - write address, protection is ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - write address handshake
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - always OKAY
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axil_araddr``, ``s_axil_arprot``
+     - in
+     - 12, 3
+     - read address, protection is ignored
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - read address handshake
+   * - ``s_axil_rdata``, ``s_axil_rresp``
+     - out
+     - 32, 2
+     - read data, response always OKAY
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - read data handshake
+
+Reset and initialization
+------------------------
+
+The block has one clock domain, so a reset of that domain is a reset of the whole block. While
+``rst_n`` is low, and until the synchronizer releases the internal reset on the second rising edge of
+``clk`` after ``rst_n`` rises, every valid and every ready output of the block is low. No port accepts
+a transfer while the logic behind it is in reset.
+
+Once the internal reset is released, the block writes the all-zero codeword into every row of every
+table and every counter, one row index per cycle in all tables at once. It then sets ``STATUS.init_done``.
+The all-zero codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
+zero counter, so every key misses until commands fill the trees. The key inputs hold ``tready`` low and
+the command processor does not fetch until ``init_done`` is set. The AXI4-Lite slave answers from the
+first cycles after the internal reset is released, so software can set up the rings while the tables
+initialize. Testbenches must poll ``init_done`` and not count cycles.
+
+A reset abandons everything in flight:
+
+* keys accepted without a result, and results not yet accepted at the outputs,
+* commands fetched but not completed, their tokens, and any batch being assembled,
+* AXI4 bursts in flight on the master, whatever their state,
+* table contents, counters, the error log and every register, which return to their reset values.
+
+The ring indices restart at zero, so the host must reset its own ring state with the block. Because a
+reset can cut an AXI4 burst in the middle, and a response to a burst issued before reset would be taken
+for a new one, the AXI4 master must be reset together with its interconnect.
+
+Keys and results
+----------------
+
+Key
+~~~
+
+The key is the packed struct ``key_t`` on ``s*_key_tdata``. IPv4 addresses are carried in IPv6 form
+(``::ffff:a.b.c.d``), which the block does not check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Bits of ``tdata``
+   * - context (``ctx``)
+     - 32
+     - [335:304]
+   * - source address (``src_addr``)
+     - 128
+     - [303:176]
+   * - destination address (``dst_addr``)
+     - 128
+     - [175:48]
+   * - source port (``src_port``)
+     - 16
+     - [47:32]
+   * - destination port (``dst_port``)
+     - 16
+     - [31:16]
+   * - protocol (``proto``)
+     - 8
+     - [15:8]
+   * - traffic class (``tclass``)
+     - 8
+     - [7:0]
+
+``tuser`` carries the frame length in bytes (bits [29:16]), which only the byte counters use, and a tag
+(bits [15:0]), which is returned unchanged in the key's result.
+
+Result
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``tdata``
+     - Field
+     - Values
+   * - [1:0]
+     - status
+     - 0 miss, 1 hit, 2 error (3 is never sent)
+   * - [5:2]
+     - cause
+     - 0 none, 1 ECC error on a live tree, 2 conflict, 3 ECC error in the overflow table
+   * - [7:6]
+     - zero
+     - 
+   * - [23:8]
+     - flow index
+     - zero unless the status is hit
+   * - [39:24]
+     - tag
+     - from the key's ``tuser``
+   * - [71:40]
+     - token stamp
+     - tokens the lane admitted before the key
+
+The cause is zero unless the status is error. Each lane returns its results in the order of its keys.
+The two lanes are independent, and no order holds between them.
+
+Latency and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tready`` comes from a register. A key accepted in cycle t enters the lane's first pipeline register in
+cycle t+2, whatever else is waiting, and its result's first ``tvalid`` is in cycle t+LAT when every
+result ahead of it is accepted as soon as it is presented. The latency is the same for every key.
+
+Output backpressure is applied at admission. Each lane holds LAT+1 result credits. A key takes one in
+its handshake cycle and the credit returns in the cycle its result is accepted at the output. ``tready``
+is high in a cycle only if a credit is left after the handshake and the return of the cycle before. A
+stall of s cycles at the output therefore removes exactly s admission slots, results never queue behind
+a stall once it ends, and every key accepted after the stall keeps the fixed latency. Update tokens and
+maintenance slots need no credit and keep moving while the output is stalled, so a stalled output never
+holds back updates to either lane.
+
+Slot scheduling
+---------------
+
+A lane admits one slot per cycle, which holds a key, an update token, a maintenance operation (scrub
+read, scrub write or statistics gap) or nothing. A token takes a slot only where ``tready`` was held low
+or where no key arrived. The register ``TOKEN_SHARE`` sets N (8 after reset), the reserved token share of
+one slot in N.
+
+Tokens are paced by a credit count:
+
+* one credit is earned at each tick, and ticks fall in cycles k·N + (k mod 2), k = 0, 1, 2 and so on,
+  so that the reserved slot alternates between even and odd cycles,
+* one credit is earned for every idle slot, in which neither a key nor a token nor a maintenance
+  operation entered,
+* the count never exceeds the largest batch.
+
+A single token that finds an idle slot takes it and spends nothing. While a key is waiting, a single
+token with a credit in hand takes a reserved slot, ``tready`` is held low for that cycle and one credit is
+spent. A batch waits until the count covers its whole length, then ``tready`` is held low for exactly
+that many cycles, its tokens enter back to back, and the count drops by the batch length. Tokens leave
+the token FIFO in order, so a waiting batch also holds back the single tokens behind it.
+
+A scrub or statistics request that has waited past its limit takes the reserved slot ahead of a token,
+at most one reserved slot in M (register ``MAINT_SHARE``). A statistics request names the bank parity it
+needs and is granted only in a reserved slot of that parity, and successive maintenance grants alternate
+parity. When keys are offered in every cycle, tokens and maintenance together take at most one slot in N
+over any long window, so a lane accepts at least seven keys in eight cycles at N = 8.
+
+Lookup
+------
+
+Trees and dimensions
+~~~~~~~~~~~~~~~~~~~~
+
+Each lane holds its own copy of every tree, of the overflow table and of the live mask. A tree has a root
+node in a register (level 0), one SRAM level per level 1 to ``levels``, and ``leaf_rows`` leaf rows of
+eight rule slots. Decision nodes compare one of 13 dimensions of at most 32 bits, zero-extended to 32
+bits. A prefix on an address is exactly a product of ranges on its four words, so nothing is lost by
+splitting on words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Dimension
+     - Width
+   * - 0
+     - context
+     - 32
+   * - 1 to 4
+     - source address [127:96], [95:64], [63:32], [31:0]
+     - 32
+   * - 5 to 8
+     - destination address [127:96], [95:64], [63:32], [31:0]
+     - 32
+   * - 9
+     - source port
+     - 16
+   * - 10
+     - destination port
+     - 16
+   * - 11
+     - protocol
+     - 8
+   * - 12
+     - traffic class
+     - 8
+
+Codes 13 to 15 are invalid. The node and rule-slot contents follow the internal node and leaf node
+structures of *MegaTurbo: A Scalable FPGA-based Engine for MegaFlow Classifier in Open vSwitch*, section
+3.5, and the fixed-depth pipeline with bubbles follows its section 3.4.1.
+
+Node
+~~~~
+
+A node is 49 data bits (``node_t``) stored as a 56-bit SECDED codeword with 7 check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bits
+     - Field
+     - Meaning
+   * - [48:47]
+     - kind
+     - 0 EMPTY, 1 LEAF, 2 SPLIT_NODE, 3 SPLIT_LEAF
+   * - [46:43]
+     - dim
+     - dimension code
+   * - [42:11]
+     - threshold
+     - compare value
+   * - [10:0]
+     - child
+     - child base row
+
+A key walks each tree from the root. At a node of level k:
+
+* EMPTY ends the walk with a tree miss,
+* LEAF sends the key to leaf row ``child`` without a compare,
+* SPLIT_NODE sends the key to row ``child`` of level k+1 when its dimension value is at most the
+  threshold and to row ``child + 1`` otherwise,
+* SPLIT_LEAF makes the same compare and sends the key to leaf row ``child`` or ``child + 1``.
+
+A key whose walk ends above the last level rides the remaining levels as a bubble. It reads nothing
+there and carries its leaf row, or its tree miss, to the leaf stage. Validation keeps SPLIT_NODE out of
+the last level. The rows a key reads in a tree are the root, one node in each level its walk passes, and
+all eight slots of its leaf row, and only those rows are checked for that key.
+
+Rule slot
+~~~~~~~~~
+
+A rule slot is 393 data bits (``rule_t``) stored as a 403-bit codeword with 10 check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bits
+     - Field
+     - Meaning
+   * - [392]
+     - valid
+     - slot holds a rule
+   * - [391:376]
+     - flow
+     - flow index
+   * - [375:40]
+     - value
+     - ``key_t``, value bit i at data bit 40+i
+   * - [39:0]
+     - lengths
+     - prefix lengths, below
+
+.. list-table:: Lengths word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Range
+   * - [39:34]
+     - context length
+     - 0 to 32
+   * - [33:26]
+     - source address length
+     - 0 to 128
+   * - [25:18]
+     - destination address length
+     - 0 to 128
+   * - [17:13]
+     - source port length
+     - 0 to 16
+   * - [12:8]
+     - destination port length
+     - 0 to 16
+   * - [7:4]
+     - protocol length
+     - 0 to 8
+   * - [3:0]
+     - traffic class length
+     - 0 to 8
+
+A field matches when its top ``len`` bits equal the top ``len`` bits of the same key field. A length of
+zero matches every key, and value bits below the prefix are ignored, so they need not be zero. A slot
+hits when it is valid and all seven fields match. Megaflows never overlap, so a correct table gives at
+most one flow index per key.
+
+Overflow entry
+~~~~~~~~~~~~~~
+
+An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codeword with 11 check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bits
+     - Field
+     - Meaning
+   * - [688]
+     - valid
+     - entry holds a rule
+   * - [687:672]
+     - flow
+     - flow index
+   * - [671:336]
+     - value
+     - ``key_t``
+   * - [335:0]
+     - mask
+     - ``key_t`` layout, 1 compares the bit
+
+An entry hits when it is valid and the key equals the value in every bit the mask selects. Every entry
+of the lane's overflow table is compared and checked for every key.
+
+Classification
+~~~~~~~~~~~~~~
+
+Each lane's live mask (bit t for tree t) selects the trees whose results count. The results of a tree
+that is not live, its ECC errors included, are ignored, although it is still walked and written. The
+result is the first case that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Cause
+   * - a row the key read in a live tree fails its check
+     - error
+     - 1
+   * - an overflow entry, valid or not, fails its check
+     - error
+     - 3
+   * - the hits of the live trees, of the slots within each leaf row and of the overflow table carry
+       two different flow indices
+     - error
+     - 2
+   * - at least one hit, all with one flow index
+     - hit
+     - 0
+   * - no hit
+     - miss
+     - 0
+
+A check fails on any nonzero syndrome or parity. The lookup path never corrects. One flow index seen
+several times is a hit, which is what a move between trees produces while both copies are in place.
+
+The trees are live after reset except the last, which is the spare. A rebuild writes the spare with
+ordinary tokens while it is not live and then swaps the mask with one tree-map write, after which the old
+tree is the new spare.
+
+Token stamp
+~~~~~~~~~~~
+
+Every token a lane admits counts one, whatever its command, and maintenance slots do not count. The
+32-bit stamp of a result is the number of tokens the lane admitted before the key, counted from reset.
+Both lanes admit the same token sequence, the tokens of the accepted commands in ring order. A key with
+stamp s in either lane was therefore looked up in the tables produced by the first s tokens of that
+sequence. The stamp wraps at 2^32, and a model of a longer run must unwrap it.
+
+SECDED code
+-----------
+
+Every node, rule slot, overflow entry and counter row is held as an extended Hamming codeword. For k data
+bits, r is the smallest integer with 2^r ≥ k + r + 1, and the codeword has r + 1 check bits above the
+data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - k
+     - r
+     - Codeword bits
+   * - node
+     - 49
+     - 6
+     - 56
+   * - rule slot
+     - 393
+     - 9
+     - 403
+   * - overflow entry
+     - 689
+     - 10
+     - 700
+
+The codeword is {check[r:0], data[k-1:0]}, so data bit j is codeword bit j and check bit i is codeword
+bit k+i. Data bit j is given column c_j, the (j+1)-th integer from 3 upward that is not a power of two
+(3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17 and so on). Check bit i (0 ≤ i < r) is the XOR of the data
+bits whose column has bit i set. Check bit r is the overall parity, the XOR of every data bit and check
+bits 0 to r-1. All-zero data gives the all-zero codeword.
+
+For example, node data 1 gives codeword 0x86000000000001, and the node {SPLIT_NODE, dim 9, threshold
+0x3FF, child 0}, data 0x14800001FF800, gives codeword 0x774800001FF800.
+
+A decoder recomputes check bits 0 to r-1 from the data and XORs them with the stored ones to form the
+syndrome s, and takes p as the XOR of the whole codeword.
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - p
+     - Class
+   * - 0
+     - 0
+     - clean
+   * - 0
+     - 1
+     - single error in the overall parity bit, correctable
+   * - c_j
+     - 1
+     - single error in data bit j, correctable
+   * - 2^i
+     - 1
+     - single error in check bit i, correctable
+   * - any other value
+     - 1
+     - uncorrectable
+   * - nonzero
+     - 0
+     - double error, uncorrectable
+
+Error-injection positions (below) number the codeword bits in the same way, 0 to k-1 for data and k to
+k+r for check bits.
+
+Command ring
+------------
+
+The host owns three rings in its memory, each a power of two of entries at a 4 KB aligned base: commands
+(64-byte entries), completions (16-byte entries) and export records (32-byte entries). Entry i of a ring
+is at the ring base plus i times the entry size.
+
+For the command ring the host writes entries and then writes the producer index to ``CMD_TAIL``. The
+ring is empty when ``CMD_HEAD`` equals ``CMD_TAIL``, so the host keeps one entry free. The block reads
+only entries between its consumer index and ``CMD_TAIL``, and ``CMD_HEAD`` advances as each entry is
+taken for parsing, after which the host may reuse it. Fetching runs while ``CTRL.enable`` and
+``STATUS.init_done`` are both set, and the block never fetches a command that could not be given a
+completion entry.
+
+Entry layout
+~~~~~~~~~~~~
+
+An entry is sixteen little-endian 32-bit words, dw0 at bytes 0 to 3. Bit b of the entry is bit b mod 8 of
+byte b/8, and on the bus bytes 0 to 31 are the first beat. Reserved bits must be zero, and every field
+that a command does not use is reserved.
+
+.. list-table:: Common words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - dw0
+     - [7:0]
+     - opcode
+   * - dw0
+     - [8]
+     - chain, the batch continues with the next command
+   * - dw0
+     - [31:16]
+     - command id, echoed in the completion
+   * - dw1
+     - [3:0]
+     - tree
+   * - dw1
+     - [7:4]
+     - level
+   * - dw1
+     - [23:8]
+     - row (entry for the overflow table)
+   * - dw1
+     - [26:24]
+     - slot
+   * - dw1
+     - [27]
+     - lane (read only)
+   * - dw2
+     - [9:0]
+     - inject position 0
+   * - dw2
+     - [25:16]
+     - inject position 1
+   * - dw2
+     - [31:30]
+     - inject count, 0 none, 1 flips position 0, 2 flips positions 0 and 1, 3 invalid
+   * - dw3
+     - [15:0]
+     - flow index
+   * - dw3
+     - [16]
+     - valid
+
+dw0 [15:9], dw1 [31:28], dw2 [15:10] and [29:26], and dw3 [31:17] are always reserved.
+
+.. list-table:: Opcodes and the fields they use
+   :header-rows: 1
+   :widths: 8 12 40 40
+
+   * - Code
+     - Opcode
+     - Fields of dw0 to dw3
+     - Payload
+   * - 0x00
+     - NOP
+     - opcode, chain, command id
+     - none
+   * - 0x01
+     - NODE_WR
+     - common, tree, level, row, inject
+     - dw4 threshold, dw5 [1:0] kind, [7:4] dim, [26:16] child
+   * - 0x02
+     - SLOT_WR
+     - common, tree, level (zero), row, slot, inject, flow, valid
+     - bytes 16 to 57 value, bytes 58 to 62 lengths
+   * - 0x03
+     - OVF_WR
+     - common, row (entry), inject, flow, valid
+     - bytes 16 to 57 value
+   * - 0x04
+     - OVF_MASK
+     - opcode only
+     - bytes 16 to 57 mask
+   * - 0x05
+     - MAP_WR
+     - common
+     - dw4 [8:0] live mask
+   * - 0x06
+     - FENCE
+     - common
+     - none
+   * - 0x07
+     - READ
+     - common, tree, level, row, slot, lane
+     - dw4 [31:6] and dw5, host buffer address
+   * - 0x08
+     - FLUSH
+     - common, flow
+     - none
+
+"Common" stands for opcode, chain and command id. Any other opcode is invalid.
+
+A node write writes one node of one tree. Level 0 is the root register, whose only row is 0, and levels
+1 to ``levels`` are the SRAM levels. The node's data is {kind, dim, threshold, child} from the payload.
+
+A rule-slot write writes one slot of one leaf row. Its data is {valid, flow, value, lengths}. The value
+occupies bytes 16 to 57 little-endian (byte 16 bit 0 is key bit 0), and the lengths word bytes 58 to 62
+little-endian. A delete is a rule-slot write with valid clear, and its other fields can be zero.
+
+An overflow write takes two ring entries and makes one token. The first entry (OVF_WR) carries the entry
+number in the row field, the flow index, valid and the value. The entry after it in the ring is always
+taken as its second half and must be an OVF_MASK, which carries the mask in bytes 16 to 57 and nothing
+else, its chain and command id included. The pair gets one completion, with the first entry's command id
+and opcode 0x03. The mask is a ``key_t`` image, 1 comparing the bit.
+
+A tree-map write sets the live mask of both lanes to dw4 [8:0]. A fence has no fields. A flow flush names
+one flow index.
+
+A read names one row of one lane's copy and a 64-byte aligned host buffer at {dw5, dw4 [31:6], 6'b0}.
+The level field selects the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Table
+     - Fields used
+     - Data written
+   * - 0 to ``levels``
+     - node
+     - tree, row
+     - 64 bytes
+   * - 12
+     - rule slot
+     - tree, row, slot
+     - 64 bytes
+   * - 15
+     - overflow entry
+     - row (entry)
+     - 128 bytes, as two 64-byte bursts
+
+The slot field is ignored unless the level is 12, and the tree field is ignored when the level is 15. The
+data is the raw stored codeword, check bits and any error included, little-endian (codeword bit i is bit
+i mod 8 of byte i/8), with the bytes above the codeword zero.
+
+Batches
+~~~~~~~
+
+A batch is a run of commands in which every command but the last has its chain flag set. Its tokens
+enter each lane back to back with no key between them, or not at all. The largest batch is counted in
+tokens, and an overflow write counts one. Node, rule-slot, overflow and tree-map writes may carry the
+chain flag. NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A batch is committed
+to both token FIFOs when its last command passes validation.
+
+If any command of a batch fails validation, the whole batch is dropped with no side effect. The failing
+command gets its own status and every other command of the batch gets BATCH_ABORTED, those after it
+without being checked. The batch ends at the first command whose chain flag is clear, even if that
+command failed. Completions of a batch are written only after its last command has been parsed.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``CTRL.inject_en`` is set, a node, rule-slot or overflow write can flip one or two codeword bits
+after encoding, so that tests can plant errors. The inject count selects the flips. Positions number the
+codeword bits as in `SECDED code`_ and must be below the codeword width (56, 403 or 700). Positions that
+the count does not select are ignored. Two equal positions cancel, and the row is written clean. The row
+is written as flipped in both lanes, and read-back returns it unchanged.
+
+Validation and status
+---------------------
+
+The parser checks each command in the order of the table and reports the first rule it breaks. A
+command that fails issues no token and has no side effect. OK, BATCH_ABORTED and COUNT_ERROR are not
+checks and close the table. A READ whose data write receives an error response completes with
+BUS_ERROR and its own command id and opcode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Status
+     - Rule
+   * - 0x11
+     - BUS_ERROR
+     - the fetch of the entry returned an error response on either beat. The completion then carries
+       command id 0 and opcode 0, and the entry is taken as if its chain flag were clear
+   * - 0x01
+     - BAD_OPCODE
+     - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow
+       write whose second entry is not an OVF_MASK
+   * - 0x10
+     - NOT_SUPPORTED
+     - an opcode or flag that the build does not implement (never in the complete block)
+   * - 0x02
+     - RESERVED
+     - a reserved bit, or a field the opcode does not use, is nonzero (in either entry of an overflow
+       write)
+   * - 0x03
+     - BAD_TREE
+     - tree ≥ trees, or a tree-map write with a bit set at or above ``trees``
+   * - 0x04
+     - BAD_LEVEL
+     - node write with level > ``levels``, rule-slot write with level ≠ 0, read with a level that is not
+       0 to ``levels``, 12 or 15
+   * - 0x05
+     - BAD_ROW
+     - row ≥ rows of the level (root row ≠ 0), leaf row ≥ ``leaf_rows``, overflow entry ≥
+       ``ovf_entries``
+   * - 0x06
+     - BAD_SLOT
+     - slot ≥ 8 (cannot occur with eight slots)
+   * - 0x07
+     - BAD_NODE
+     - dim > 12 on a split node, nonzero dim or threshold on a LEAF or EMPTY node, nonzero child on an
+       EMPTY node, SPLIT_NODE at the last level, or a threshold above the width of its dimension
+   * - 0x08
+     - BAD_CHILD
+     - LEAF with child ≥ ``leaf_rows``, SPLIT_LEAF with child+1 ≥ ``leaf_rows``, SPLIT_NODE at level k
+       with child+1 ≥ rows of level k+1
+   * - 0x09
+     - BAD_PREFIX
+     - a prefix length above its field width
+   * - 0x0A
+     - BAD_FLOW
+     - valid set with flow ≥ ``flows``, or a flush of flow ≥ ``flows``
+   * - 0x0B
+     - BAD_INJECT
+     - inject count 3, a nonzero count while ``CTRL.inject_en`` is clear, or a selected position at or
+       above the codeword width
+   * - 0x0C
+     - BATCH_TOO_LONG
+     - the command's token would make its batch longer than the largest batch
+   * - 0x0E
+     - BAD_BATCH
+     - NOP, FENCE, READ or FLUSH with the chain flag set
+   * - 0x0F
+     - BAD_LANE
+     - a read of a lane the block does not have (cannot occur with two lanes)
+   * - 0x00
+     - OK
+     - accepted
+   * - 0x0D
+     - BATCH_ABORTED
+     - another command of the same batch failed
+   * - 0x12
+     - COUNT_ERROR
+     - a flush completed, but a counter row of the flow was uncorrectable or saturated (see
+       `Flow statistics and export`_)
+
+Completions
+-----------
+
+The block writes one 16-byte completion per command, an overflow write's two entries giving one, in ring
+order whatever the order in which the commands finish.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - dw0
+     - [15:0]
+     - command id
+   * - dw0
+     - [23:16]
+     - status
+   * - dw0
+     - [30:24]
+     - opcode, bits [6:0]
+   * - dw0
+     - [31]
+     - phase, 1 on the first pass through the ring, toggling at each wrap
+   * - dw1
+     - [31:0]
+     - packets (flush only, else zero)
+   * - dw2, dw3
+     - [63:0]
+     - bytes (flush only, else zero)
+
+A command completes at the point below. Commands of a failed batch, and every rejected command, complete
+when parsed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Completes when
+   * - NOP
+     - parsed
+   * - node, rule-slot, overflow and tree-map writes
+     - their token (their batch, inside a batch) is committed to both token FIFOs
+   * - FENCE
+     - it has left both lanes and every result ahead of it in each lane has been accepted at that lane's
+       output
+   * - READ
+     - its data write to the host buffer has received its response
+   * - FLUSH
+     - as a fence, and both lanes' counters of the flow have been read and cleared, and any export record
+       of the flow already issued has received its response
+
+The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
+its completions, and the fetch stops when every free completion entry is promised to a command already
+fetched. ``CPL_TAIL`` advances when a completion write receives its response. Completion writes are
+single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both halves of ``wdata`` and the
+strobes set on the half that the address selects. The block does not act on the response code of a
+completion write.
+
+Flow statistics and export
+--------------------------
+
+Every hit result counts one packet and the key's frame length in bytes for its flow, in the lane that
+returned it. Misses and errors count nothing. Each flow also keeps the time of its last hit, taken from a
+32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
+
+The export sweep visits the flows in ascending order, reads and clears the flow's counters in both lanes,
+and writes a record when the summed packet delta is nonzero or the flow has an error. A pass starts at
+most once every ``SWEEP_PERIOD`` cycles, and a value of zero stops the sweep. When the export ring is
+full the sweep waits and the counters keep counting.
+
+.. list-table:: Export record (32 bytes)
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - dw0
+     - [15:0]
+     - flow index
+   * - dw0
+     - [16]
+     - error, a counter row of the flow was uncorrectable or saturated since the last record
+   * - dw0
+     - [30:17]
+     - zero
+   * - dw0
+     - [31]
+     - phase, as for completions
+   * - dw1
+     - [31:0]
+     - packets since the last record of the flow
+   * - dw2, dw3
+     - [63:0]
+     - bytes since the last record of the flow
+   * - dw4
+     - [31:0]
+     - timestamp of the last hit (zero when the delta is zero)
+   * - dw5 to dw7
+     - 
+     - zero
+
+A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response. The ring is full when
+(``EXP_TAIL`` + 1) mod size equals ``EXP_HEAD``.
+
+An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
+increment with a sticky poison bit and logs the event, and the flow's next record or flush completion
+reports the error with the counts gathered since. A counter that reaches its largest value stops there
+and is reported in the same way, so no counter wraps silently.
+
+A flow index can be reused once its old counts are out. The host deletes the flow's rules and then issues
+a flow flush. The flush completion carries every count of the flow not yet exported, summed over both
+lanes, including any deltas the sweep had already read for the flow but not written.
+
+Scrubbing and the error log
+---------------------------
+
+Each lane has a scrubber that reads one row index in every table of the lane (levels, leaf slots, the
+root at index 0 and the overflow entry of that number) in a free or reserved slot, at most once every
+``SCRUB_PERIOD`` cycles. A value of zero stops it. The scrub read logs every error it finds. If it finds
+a correctable row, a scrub write slot later writes the corrected codeword back and ``ECC_CORRECTED``
+counts one. One scrub is outstanding per lane. Scrubbing never changes a key's result, except that keys
+behind a scrub write read the corrected row.
+
+The error log records lookup, scrub, read-back and statistics events. An event at a location that an
+entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
+full (16 entries) is dropped and counted. Software reads the oldest entry in the log window and removes
+it by writing ``ELOG_POP``. A lookup event names the first failing row of the key, which is the lowest
+live tree with an error, and within it the first row of the walk (the lowest slot in a leaf row). An
+overflow error is named only when no tree has one, as the lowest failing entry.
+
+.. list-table:: Error log location (``ELOG_LOC``)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - [1:0]
+     - source
+     - 0 lookup, 1 scrub, 2 read-back, 3 statistics
+   * - [2]
+     - class
+     - 0 correctable, 1 uncorrectable
+   * - [3]
+     - lane
+     - 
+   * - [7:4]
+     - tree
+     - 
+   * - [11:8]
+     - level
+     - 0 to 11 node level, 12 leaf, 13 counter bank, 15 overflow
+   * - [14:12]
+     - slot
+     - leaf slot, or counter bank 0 (even) or 1 (odd)
+   * - [31:16]
+     - row
+     - node or leaf row, overflow entry or flow index
+
+Registers
+---------
+
+The registers are 32 bits wide at 4-byte offsets. Address bits [1:0] are ignored and byte strobes apply.
+The slave takes one read and one write at a time and accepts a write's address and data in the same
+cycle. Reads of unmapped offsets return zero, writes to them and to read-only registers are ignored, and
+every response is OKAY. A write that the table says is ignored leaves the register unchanged and, for a
+doorbell, rings nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x45525950
+     - "ERYP"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - 
+   * - 0x008
+     - CONFIG0
+     - RO
+     - 0x050008B9, 0x00200844
+     - [3:0] trees, [7:4] levels, [15:8] leaf slots, [31:16] leaf rows
+   * - 0x00C
+     - CONFIG1
+     - RO
+     - 0x00804010, 0x0010100A
+     - [4:0] log2 flows, [15:8] largest batch, [31:16] overflow entries
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - [0] enable (command fetch and sweep), [1] inject_en
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - [0] init_done, [1] cmd_idle
+   * - 0x018
+     - TOKEN_SHARE
+     - RW
+     - 8
+     - [7:0] N, writes of a value outside 2 to 255 are ignored
+   * - 0x01C
+     - MAINT_SHARE
+     - RW
+     - 8
+     - [7:0] M, values 0 and 1 are reserved
+   * - 0x020
+     - LIVE_MASK0
+     - RO
+     - 0x0FF, 0x007
+     - [8:0] lane 0 live mask
+   * - 0x024
+     - LIVE_MASK1
+     - RO
+     - 0x0FF, 0x007
+     - [8:0] lane 1 live mask
+   * - 0x028
+     - LATENCY
+     - RO
+     - 45, 24
+     - [7:0] LAT in cycles
+   * - 0x040
+     - CMD_BASE_LO
+     - RW
+     - 0
+     - [31:12] base, [11:0] read as zero
+   * - 0x044
+     - CMD_BASE_HI
+     - RW
+     - 0
+     - [31:0] base bits [63:32]
+   * - 0x048
+     - CMD_SIZE
+     - RW
+     - 6
+     - [4:0] log2 entries, 6 to 16
+   * - 0x04C
+     - CMD_TAIL
+     - RW
+     - 0
+     - [15:0] producer index, doorbell
+   * - 0x050
+     - CMD_HEAD
+     - RO
+     - 0
+     - [15:0] consumer index
+   * - 0x060
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - [31:12] base, [11:0] read as zero
+   * - 0x064
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - [31:0] base bits [63:32]
+   * - 0x068
+     - CPL_SIZE
+     - RW
+     - 8
+     - [4:0] log2 entries, 8 to 16
+   * - 0x06C
+     - CPL_HEAD
+     - RW
+     - 0
+     - [15:0] host consumer index, doorbell
+   * - 0x070
+     - CPL_TAIL
+     - RO
+     - 0
+     - [15:0] producer index
+   * - 0x080
+     - EXP_BASE_LO
+     - RW
+     - 0
+     - [31:12] base, [11:0] read as zero
+   * - 0x084
+     - EXP_BASE_HI
+     - RW
+     - 0
+     - [31:0] base bits [63:32]
+   * - 0x088
+     - EXP_SIZE
+     - RW
+     - 7
+     - [4:0] log2 entries, 7 to 16
+   * - 0x08C
+     - EXP_HEAD
+     - RW
+     - 0
+     - [15:0] host consumer index, doorbell
+   * - 0x090
+     - EXP_TAIL
+     - RO
+     - 0
+     - [15:0] producer index
+   * - 0x0A0
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] completion written, [1] command error, [2] ECC event, [3] export record written
+   * - 0x0A4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0], bits as in IRQ_STATUS
+   * - 0x0C0
+     - SCRUB_PERIOD
+     - RW
+     - 0
+     - [31:0] cycles between scrub reads, 0 stops the scrubber
+   * - 0x0C4
+     - SWEEP_PERIOD
+     - RW
+     - 0
+     - [31:0] cycles between sweep passes, 0 stops the sweep
+   * - 0x0C8
+     - TS_PRESCALE
+     - RW
+     - 0
+     - [31:0] timestamp period less one, in cycles
+   * - 0x100 + 0x20·lane
+     - LANE_KEYS
+     - RO
+     - 0
+     - keys classified
+   * - 0x104 + 0x20·lane
+     - LANE_HITS
+     - RO
+     - 0
+     - hit results
+   * - 0x108 + 0x20·lane
+     - LANE_MISSES
+     - RO
+     - 0
+     - miss results
+   * - 0x10C + 0x20·lane
+     - LANE_ERRORS
+     - RO
+     - 0
+     - error results
+   * - 0x110 + 0x20·lane
+     - LANE_TOKENS
+     - RO
+     - 0
+     - tokens that reached the end of the lane
+   * - 0x140
+     - CMD_COUNT
+     - RO
+     - 0
+     - completions written, rejected commands included
+   * - 0x144
+     - CMD_ERRORS
+     - RO
+     - 0
+     - completions written with a status other than OK
+   * - 0x148
+     - ECC_CORRECTED
+     - RO
+     - 0
+     - rows rewritten by a scrub write
+   * - 0x14C
+     - ECC_UNCORRECTED
+     - RO
+     - 0
+     - uncorrectable events, repeats and dropped events included
+   * - 0x200
+     - ELOG_STATUS
+     - RO
+     - 0
+     - [4:0] entries held, [31:16] dropped events, saturating
+   * - 0x204
+     - ELOG_POP
+     - WO
+     - 
+     - any write removes the oldest entry
+   * - 0x208
+     - ELOG_LOC
+     - RO
+     - 0
+     - oldest entry location (table above), zero when empty
+   * - 0x20C
+     - ELOG_COUNT
+     - RO
+     - 0
+     - [15:0] repeats of the oldest entry, saturating
+   * - 0x210
+     - ELOG_TIME
+     - RO
+     - 0
+     - timestamp of the oldest entry's first event
+
+Where two reset values are given, the first is for the full size and the second for the reduced size.
+Writes to a ring's base or size registers while ``CTRL.enable`` is set are ignored, and so are writes of
+an out-of-range size. A doorbell (``CMD_TAIL``, ``CPL_HEAD``, ``EXP_HEAD``) whose value is not below the
+ring size is ignored. The ring indices are cleared only by reset, so the rings are normally set up once,
+before the first enable. Clearing ``CTRL.enable`` stops new fetches and new sweep passes, and the
+commands already fetched are still parsed and completed.
+
+``STATUS.cmd_idle`` is set when no command is held anywhere in the block, from an outstanding fetch to a
+completion waiting for its write response. Tokens of completed writes may still be in the lanes. The
+lane counters count at the end of each lane, a few cycles before the result reaches the output. Every
+counter is 32 bits and wraps.
+
+Interrupts
+~~~~~~~~~~
+
+An interrupt status bit is set by its event and cleared by writing one to it. An event in the same cycle
+as the clear leaves the bit set. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - 0
+     - a completion write receives its response
+   * - 1
+     - a completion with a status other than OK receives its response
+   * - 2
+     - the error log adds an entry or drops an event
+   * - 3
+     - an export record write receives its response
+
+Use of the AXI4 master
+----------------------
+
+Command fetches are INCR bursts of up to eight commands (16 beats) that never leave an aligned group of
+eight entries, so they never cross 512 bytes. Up to 128 fetched commands may be outstanding or buffered.
+Read-back data is written as two-beat bursts of 32 bytes per beat with every strobe set, and export
+records and completions as single beats. Each function uses its own ID, so responses of one function
+return in order and no order holds between functions. ``rready`` and ``bready`` are high in every cycle
+from the one after the internal reset is released, because the block reserves room for every response
+when it issues the request.
+
+Ordering
+--------
+
+Every case in which two requests can meet on one row, counter, buffer or port is listed here with its
+outcome, or is stated to have a free order.
+
+Key and token on one row
+   A key sees the write of every token its lane admitted before it and of none admitted after it, and
+   the stamp counts the tokens before it. A key never shares a slot with a token. A token writes in the
+   slot cycle in which a key would read, so a key one slot ahead of a write reads the old row and a key
+   one slot behind it reads the new one, in the root register as in the RAMs.
+
+Two tokens on one row
+   Both lanes apply tokens in ring order, so the later command's data stays.
+
+One token stream in two lanes
+   Both lanes apply the same tokens in the same order, though not in the same cycle. A lane may run
+   ahead of the other by up to the token FIFO depth, and the command processor stalls while either
+   FIFO is full. A key in each lane is answered from that lane's own copy at its own stamp, so the
+   drift never shows in a result.
+
+Batch
+   No key of either lane lies between two tokens of one batch, and a batch enters each lane whole or not
+   at all. An overflow write is one token, so no key ever sees half an entry.
+
+Tree-map write
+   The live mask changes where the token passes the merger stage, so keys ahead of it use the old mask
+   and keys behind it the new one, consistently with their stamps.
+
+Fence
+   A fence issued while an output is stalled waits for the stall, because it completes only after the
+   results ahead of it have been accepted (see `Completions`_). Once it has completed, no result of a
+   key admitted before it is still to come in either lane, and the host may reuse any row or flow index
+   that the commands before it freed.
+
+Read-back
+   A read returns the named lane's row as it stands at the read token's position in that lane, after
+   every earlier token and before every later one, whatever the other lane is doing.
+
+Scrub write against a token
+   If a writing token aimed at the scrubbed row index is admitted between a scrub read and its scrub
+   write, the correction is dropped and the row is scrubbed again on a later pass, so the token's data
+   always stays. A scrub write otherwise lands in slot order like a token.
+
+Hit, sweep clear and flush on one counter
+   Hits, sweep clears and flush clears of one flow in one lane pass through one read-modify-write
+   pipeline in slot order, with forwarding. No increment is lost or counted twice. Every hit is either
+   in the counters or in exactly one export record or flush completion.
+
+Flush in a lane
+   A flush reads and clears the flow's counters as it leaves each lane, at the same time as it waits for
+   the results ahead of it. Hits by keys ahead of it in the lane therefore go to the flush, and hits by
+   keys behind it count towards the next use of the index.
+
+Export against flush
+   While a flush of a flow is open, the sweep skips that flow. Deltas the sweep already holds for it are
+   added to the flush and their record is cancelled, and a record whose write was already issued delays
+   the flush completion until its response. No export record with counts from before a flush is written
+   after that flush's completion.
+
+Completions
+   Completions are written in ring order, always. A fence, read or flush holds back the completions
+   behind it until it is done.
+
+Read data and its completion
+   The read data write receives its response before the read's completion is written.
+
+Register accesses
+   A read accepted in the cycle of a write to the same register returns the value before the write. A
+   doorbell is seen by the fetch or the writers in the cycles after the write, and nothing orders it
+   against traffic on the streams. A counter read returns the count before any event in the same cycle.
+
+Two lanes at the outputs
+   The order between the two lanes' results is free.
+
+Writes on the AXI4 master
+   Completion, read-back and export writes are issued in a free order relative to one another, except as
+   the rules above require.
+
+Protocol models
+---------------
+
+Two Murphi models in ``dv/murphi`` check the token and statistics protocols at the smallest sizes at
+which requests collide. ``make model`` runs them outside CI, and both finish with no error well inside
+the five-minute limit.
+
+The token model (``token_protocol.m``) has two lanes, two rows, token FIFOs of three entries, a largest
+batch of two, result buffers of two, a completion buffer of three, and four commands and two keys per
+lane in each run, with at most one fence and one flush open at a time. It covers single writes, batches
+that commit or roll back, fences, flow flushes, one single-bit upset per run and the scrub read and
+write that correct it. Each lane admits one slot per step in any interleaving, which covers every drift
+between the lanes up to the FIFO depth. It checks that each lane applies every committed token exactly
+once and in order, that both lanes apply the same tokens, that no rolled-back token is applied, that no
+key lies between the tokens of a batch, that a fence or flush completes only after both lanes have
+applied it with no earlier key left in a lane and every earlier result accepted, that completions leave
+in ring order without overflowing their buffer, that a scrub write never overwrites a token's data, and
+that every run drains without deadlock. It leaves out row contents, key values and lookup results, the
+validation rules, the slot scheduler and its credits, the overflow mask side FIFO, reads and tree-map
+writes, and the counters, whose read by a flush is one step.
+
+The statistics model (``stats_rmw.m``) follows one bank for two flows cycle by cycle through a
+three-stage read-modify-write pipeline, reading in even phases, writing in odd phases and forwarding
+recent writes. Hits, sweep clears and flush clears meet in any order the phases allow, and the sweep can
+hold a delta and then issue its record write. It checks that every increment is counted exactly once
+(in the bank, in flight, held by the sweep or exported), that the bank holds the live count once a
+flow's operations retire, that a flush returns every count not yet exported, and that a bank is never
+read and written in one cycle. It leaves out the second bank and the second lane, which work the same
+way on their own, bytes and last-hit time, which ride with packets, ECC and poison, the export ring
+space, and the admission gap requests.
+
+To write the models the following had to be decided, and each decision is part of this specification:
+
+* a failing batch is one that chains one command past the largest batch, the case that holds the most
+  tokens and completions before the rollback, so the block must hold the completions of a largest batch
+  plus one,
+* a correction is cancelled by any writing token aimed at the scrubbed row from the scrub read's
+  admission to the scrub write's admission,
+* a fence or flush counts the results ahead of it as it leaves each lane and is released when that many
+  have been accepted,
+* a flush reads and clears the lane's counters as it leaves the lane, and is done in that lane when the
+  read is back and it has been released,
+* forwarding covers every counter write still in flight, and clears take forwarded values as hits do,
+* a flush takes over a delta the sweep holds for its flow and waits for a record whose write was
+  already issued.
+
+With one of these rules removed, the models produce the counterexamples below. Each is kept as a planned
+directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 30 34
+
+   * - Rule removed
+     - Counterexample
+     - Planned test
+   * - scrub cancel, or its window cut to the read or to the wait for the write
+     - a scrub write overwrites a token's data
+     - single-bit error planted, a token to the same row while the scrub read is in flight and again
+       while the correction waits, read-back of both lanes
+   * - fence or flush waiting for the results ahead
+     - completion before an earlier result is accepted
+     - fence and flush while both outputs are stalled with a hit in each result buffer
+   * - token FIFO deeper than the largest batch
+     - deadlock
+     - batch of exactly the largest size, and one token longer, in the reduced configuration
+   * - completion buffer for a whole failing batch
+     - deadlock
+     - batch one command past the largest batch with the completion ring nearly full
+   * - keys held off while a batch enters
+     - key between the tokens of a batch
+     - leaf split written as a batch while keys take the old path in every cycle
+   * - commit at the last command of a batch only
+     - a lane admits part of a batch
+     - batch whose last command fails, keys checked at every stamp
+   * - forwarding of every write in flight
+     - increment lost
+     - both lanes hitting one flow in every cycle, counts checked
+   * - clear taking the forwarded value
+     - clear returns a wrong count
+     - hits on one flow in the cycles around its sweep clear
+   * - flush taking over the sweep's held delta
+     - flush misses counts
+     - flush of a flow whose record waits on a full export ring
+   * - flush waiting for an issued record write
+     - flush misses counts
+     - flush of a flow whose record write has been issued and is held without a response
+
+Features absent from this build
+-------------------------------
+
+The present build contains lane 0 end to end, node and rule-slot writes, NOP, initialization, SECDED on
+every row written and the lookup-path check. It answers in place of the rest as follows.
+
+* Lane 1 is absent. ``s1_key_tready`` is held low, ``m1_res_tvalid`` is low and ``m1_res_tdata`` is
+  zero. The lane 1 counters read zero and LIVE_MASK1 reads its reset value.
+* OVF_WR, MAP_WR, FENCE, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered
+  with NOT_SUPPORTED. A command with the chain flag set is answered with NOT_SUPPORTED whatever its
+  opcode. NOT_SUPPORTED is checked right after BAD_OPCODE. Every ring entry is a command of its own, so
+  an overflow write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR
+  gives BAD_OPCODE.
+* The overflow table is absent, so no key hits it and cause 3 never occurs.
+* The scrubber, the error log, the flow counters and the export sweep are absent. EXP_BASE_LO to
+  EXP_TAIL, ECC_CORRECTED, ECC_UNCORRECTED and the error log window read as zero and ignore writes.
+  MAINT_SHARE, SCRUB_PERIOD, SWEEP_PERIOD and TS_PRESCALE hold what is written and have no effect.
+  IRQ_STATUS bits 2 and 3 are never set.
+* Initialization covers only the trees, so ``init_done`` is set 1,280 cycles (full size) or 1,024
+  cycles (reduced size) after the internal reset is released.
