@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who were given only the requirements and the plan.
+Each row below is a fault that was shown with a concrete case, the change made to the design, and the
+test or run that covers it. A covering test that does not exist yet is marked planned, and the reason is
+given in the known-issues list of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Two overflow writes admitted 8 cycles apart by a lane that leads the other by 40 cycles meet a
+       single pending entry of a shared overflow table. The second write is lost or lands ahead of the
+       other lane's keys, and an entry written by two tokens can be seen half written.
+     - high
+     - Every table, the overflow table included, has one copy per lane, read and written in the lane's
+       first stage. One token writes a whole entry and takes its mask half from a per-lane side FIFO.
+     - planned: overflow writes back to back and two in one batch, one lane stalled at the output and
+       the other saturated
+   * - 2
+     - A batch limited in commands can hold one token more than the token FIFO or the credit cap. Its
+       entries stay uncommitted, the lanes never see them, and fences and completions hang.
+     - high
+     - The largest batch is counted in tokens and a longer one is rejected. The credit cap equals the
+       largest batch and the configuration check requires a deeper token FIFO.
+     - planned: a batch of exactly the largest size and one token longer
+   * - 3
+     - With 48 result credits and an output stalled for 200 cycles, every key after the stall waits
+       behind the last buffered result, so its latency is 46 or 47 cycles instead of the fixed value.
+     - high
+     - Result credits equal the exact length of the credit loop, so a stall of s cycles removes
+       exactly s admission slots.
+     - ``test_backpressure``
+   * - 4
+     - A scrub read finds a correctable error on a row, a token rewrites that row, and the later scrub
+       write restores the old node in one lane.
+     - high
+     - The scrubber compares the target of every token admitted between the scrub read and the scrub
+       write with the row and drops the correction on a match.
+     - planned: single-bit error planted, token to the same row between scrub read and scrub write,
+       read-back of both lanes
+   * - 5
+     - A double-bit error on a counter row is re-encoded with the next increment as good data, and the
+       export reports a huge delta as an ordinary record.
+     - high
+     - The write stores the new increment with a sticky poison bit, the event is logged and the next
+       export record carries an error status.
+     - planned: double-bit error planted in a counter row, hits, export record checked
+   * - 6
+     - A lasting double error on a hot leaf row floods the error log and blinds the scrubber, so a
+       single error at the same row index in another RAM is never corrected.
+     - high
+     - Scrub reads log every error and carry the first correctable codeword, and the log merges repeats
+       of a recent location into a repeat count.
+     - planned: double error on a hot row and a single error at the same index elsewhere
+   * - 7
+     - A 16-bit token stamp wraps during a 1 ms output stall while the host rebuilds the spare, and the
+       next key is placed before the tree-map swap.
+     - high
+     - The token stamp is 32 bits.
+     - planned: more than 65,536 tokens during an output stall
+   * - 8
+     - A deleted flow's unswept counts are inherited by the next megaflow that reuses its index.
+     - high
+     - A flow flush token follows the delete through both lanes, reads and clears the flow's counters
+       and returns the final counts in its completion.
+     - planned: hits, delete, flush, reinstall, hits, checked against the model
+   * - 9
+     - With keys in every cycle and the token FIFO never empty, the reserved slot always goes to a
+       token on the same parity, so one statistics bank never has an idle read phase and export and
+       scrubbing stop.
+     - high
+     - An overdue scrub or sweep request takes the reserved slot ahead of tokens, at most one reserved
+       slot in M, and the reserved slot alternates parity.
+     - planned: saturated hits and updates with export progress and a planted single-bit error
+   * - 10
+     - A command path sized exactly at the write target cannot recover after a lane drains slowly, and
+       overflow writes, which take two ring entries, halve the rate.
+     - medium
+     - The fetch engine sustains twice the write target at 256-cycle host read latency and the
+       completion buffer has at least 64 entries.
+     - planned: write rate measured at 256-cycle latency with bursty lanes and with overflow writes only
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 11
+     - A key's hit on flow 7 waits in a stalled result buffer while a delete and a fence pass it, because
+       tokens keep moving. The fence completes, the host reuses index 7, and the key is delivered later
+       with an index that now names another tenant's flow.
+     - high
+     - A fence or flush completes only after it has left both lanes and every result ahead of it in
+       each lane has been accepted at the output.
+     - planned: fence issued while both outputs are stalled with a hit in the result buffer
+   * - 12
+     - The sweep has read and cleared flow 7 and waits with its record on a full export ring. A flush of
+       flow 7 finds zero, completes, and the index is reused. The record is then written and credited to
+       the new owner.
+     - high
+     - While a flush is open the sweep skips its flow. Deltas the sweep already holds are added to the
+       flush sum and its record is cancelled. A record whose write was issued delays the flush completion
+       until its response.
+     - planned: flush of a flow whose record waits on a full export ring
+   * - 13
+     - A batch of 32 overflow writes fills a 16-entry mask side FIFO. The parser stalls before the last
+       command, the batch can never commit, and the command path hangs.
+     - high
+     - The mask side FIFO holds at least a largest batch, is committed and rolled back with the token
+       FIFO, and the configuration check enforces the depth. Reads are not allowed in a batch, so their
+       return-buffer entries never wait on an uncommitted batch.
+     - planned: a batch of the largest size made only of overflow writes
+   * - 14
+     - Overflow entries carry no check bits. One upset in an entry's flow index sends every matching key
+       to a wrong flow with a clean hit.
+     - high
+     - Each overflow entry is a SECDED codeword. Every entry is checked beside the compare, any bad entry
+       makes the lookup return an error, and the entries are scrubbed like RAM rows.
+     - planned: single and double error planted in an overflow entry, keys checked
+   * - 15
+     - With one maintenance slot in 64 and saturated hits, every maintenance grant falls on the same
+       parity, so the sweep waits forever for a gap in the other statistics bank.
+     - high
+     - A statistics gap request names the parity it needs and is granted only in a reserved slot of that
+       parity. Successive maintenance grants alternate parity.
+     - planned: saturated hits with an empty command ring and export progress checked
