@@ -29,8 +29,6 @@ module ery_cmd_parse #(
   localparam int unsigned VALUE_LSB = 128;
   localparam int unsigned LENS_LSB = VALUE_LSB + ery_pkg::KEY_W;
 
-  localparam logic [7:0] ST_BUS_ERROR = 8'h11;
-
   typedef logic [CMD_W-1:0] cmd_bits_t;
   typedef logic [LEVELS-1:0][LIMIT_W-1:0] limits_t;
 
@@ -317,12 +315,14 @@ module ery_cmd_parse #(
     if (is_node) begin
       checks.bad_level = (level > LAST_LEVEL);
       checks.bad_row   = (LIMIT_W'(row) >= ROW_LIMIT[level]);
-      if (node.kind == ery_pkg::NODE_EMPTY) begin
-        checks.bad_node = (node.dim != '0) || (node.threshold != '0) || (node.child != '0);
-      end else begin
-        checks.bad_node = (node.dim > ery_pkg::DIM_TCLASS) || threshold_wide
-            || (node.kind == ery_pkg::NODE_SPLIT_NODE && level == LAST_LEVEL);
-      end
+      unique case (node.kind)
+        ery_pkg::NODE_EMPTY: checks.bad_node = |{node.dim, node.threshold, node.child};
+        ery_pkg::NODE_LEAF:  checks.bad_node = |{node.dim, node.threshold};
+        default: begin
+          checks.bad_node = (node.dim > ery_pkg::DIM_TCLASS) || threshold_wide
+              || (node.kind == ery_pkg::NODE_SPLIT_NODE && level == LAST_LEVEL);
+        end
+      endcase
       unique case (node.kind)
         ery_pkg::NODE_LEAF: checks.bad_child = (LIMIT_W'(node.child) >= LEAF_LIMIT);
         ery_pkg::NODE_SPLIT_LEAF: checks.bad_child = (LIMIT_W'(node.child) >= SPLIT_LEAF_LIMIT);
@@ -377,7 +377,7 @@ module ery_cmd_parse #(
   // status, first failing check wins
   always_comb begin
     priority casez (s2_checks_q)
-      13'b1????????????: status = ery_pkg::cpl_status_e'(ST_BUS_ERROR);
+      13'b1????????????: status = ery_pkg::ST_BUS_ERROR;
       13'b01???????????: status = ery_pkg::ST_BAD_OPCODE;
       13'b001??????????: status = ery_pkg::ST_NOT_SUPPORTED;
       13'b0001?????????: status = ery_pkg::ST_RESERVED;
@@ -482,8 +482,7 @@ module ery_cmd_parse #(
   // chained commands are rejected, so no entry is ever left uncommitted
   assign tok_rollback = 1'b0;
 
-  // completion register
-  // A write completes in the cycle after its token is pushed and committed.
+  // completion register, loaded as the token is committed
   always_ff @(posedge clk) begin
     if (s4_done) begin
       cpl_data   <= s4_cpl_q;
@@ -497,6 +496,7 @@ module ery_cmd_parse #(
 `ifndef SYNTHESIS
   logic [INDEX_W-1:0] last_cpl_index_q;
   logic cpl_seen_q;
+  logic [2:0] in_flight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,6 +507,40 @@ module ery_cmd_parse #(
       last_cpl_index_q <= s5_index_q;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 3'(cmd_valid && cmd_ready) - 3'(cpl_valid && cpl_ready);
+    end
+  end
+
+  // every accepted command holds exactly one stage until its completion is taken
+  nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q == 3'($countones(
+      {s1_valid_q, s2_valid_q, s3_valid_q, s4_valid_q, s5_valid_q}
+  )));
+
+  s1_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q && !s2_ready |=> $stable(
+      {s1_valid_q, s1_cmd_q, s1_index_q}
+  ));
+
+  s2_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q && !s3_ready |=> $stable(
+      {s2_valid_q, s2_q, s2_checks_q}
+  ));
+
+  s3_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && !s4_ready |=> $stable(
+      {s3_valid_q, s3_q}
+  ));
+
+  s4_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid_q && !s4_done |=> $stable(
+      {s4_valid_q, s4_push_q, s4_token_q, s4_cpl_q}
+  ));
 
   cpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)

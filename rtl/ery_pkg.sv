@@ -414,7 +414,8 @@ package ery_pkg;
     ST_BATCH_ABORTED  = 8'h0D,
     ST_BAD_BATCH      = 8'h0E,
     ST_BAD_LANE       = 8'h0F,
-    ST_NOT_SUPPORTED  = 8'h10
+    ST_NOT_SUPPORTED  = 8'h10,
+    ST_BUS_ERROR      = 8'h11
   } cpl_status_e;
 
   // completion record handed to the completion writer
