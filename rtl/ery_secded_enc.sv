@@ -25,7 +25,21 @@ module ery_secded_enc #(
     return masks;
   endfunction
 
+  // the overall parity is taken from the data alone to keep the check trees off its path. a data bit
+  // reaches it once directly and once per check bit that covers it, so only even-weight columns count
+  function automatic logic [DATA_W-1:0] parity_mask(masks_t masks);
+    logic [DATA_W-1:0] mask;
+    for (int unsigned j = 0; j < DATA_W; j++) begin
+      mask[j] = 1'b1;
+      for (int unsigned i = 0; i < CHECK_R; i++) begin
+        mask[j] ^= masks[i][j];
+      end
+    end
+    return mask;
+  endfunction
+
   localparam masks_t MASKS = check_masks();
+  localparam logic [DATA_W-1:0] PARITY_MASK = parity_mask(MASKS);
 
   logic [CHECK_R-1:0] check;
 
@@ -33,6 +47,6 @@ module ery_secded_enc #(
     assign check[i] = ^(data & MASKS[i]);
   end
 
-  assign codeword = {^{data, check}, check, data};
+  assign codeword = {^(data & PARITY_MASK), check, data};
 
 endmodule
