@@ -33,7 +33,7 @@ package ery_pkg;
       token_fifo_depth: 128,
       max_batch: 64,
       ovf_mask_fifo_depth: 64,
-      cpl_entries: 64,
+      cpl_entries: 128,
       cmd_buf_entries: 128,
       flop_ram_max_bits: 4096
   };
@@ -50,7 +50,7 @@ package ery_pkg;
       token_fifo_depth: 32,
       max_batch: 16,
       ovf_mask_fifo_depth: 16,
-      cpl_entries: 64,
+      cpl_entries: 128,
       cmd_buf_entries: 128,
       flop_ram_max_bits: 4096
   };
@@ -74,6 +74,7 @@ package ery_pkg;
   localparam int unsigned NUM_DIMS = 13;
   localparam int unsigned DIM_W = 4;
   localparam int unsigned THRESH_W = 32;
+  localparam int unsigned CPL_TAG_W = 7;
 
   // derived sizes
   function automatic int unsigned clog2_min1(int unsigned value);
@@ -117,7 +118,9 @@ package ery_pkg;
         && cfg.token_fifo_depth > cfg.max_batch
         && cfg.max_batch >= 1 && cfg.max_batch < 128
         && cfg.ovf_mask_fifo_depth >= cfg.max_batch
-        && cfg.cpl_entries >= 64;
+        && cfg.cpl_entries >= 64
+        && cfg.cpl_entries > cfg.max_batch
+        && cfg.cpl_entries <= (1 << CPL_TAG_W);
   endfunction
 
   // secded
@@ -252,7 +255,6 @@ package ery_pkg;
     TOK_FLUSH   = 3'd6
   } token_op_e;
 
-  localparam int unsigned CPL_TAG_W = 6;
   localparam int unsigned BATCH_LEN_W = 7;
 
   typedef struct packed {
