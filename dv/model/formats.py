@@ -1,0 +1,282 @@
+from dataclasses import dataclass
+from enum import IntEnum
+from typing import NamedTuple
+
+import numpy as np
+
+KEY_WIDTH = 336
+FIELD_NAMES = ("ctx", "src_addr", "dst_addr", "src_port", "dst_port", "proto", "tclass")
+FIELD_WIDTHS = (32, 128, 128, 16, 16, 8, 8)
+LENGTH_WIDTHS = (6, 8, 8, 5, 5, 4, 4)
+LENGTHS_WIDTH = sum(LENGTH_WIDTHS)
+
+# bit offset of each field's lsb inside key_t
+FIELD_LSB = tuple(KEY_WIDTH - sum(FIELD_WIDTHS[: i + 1]) for i in range(len(FIELD_WIDTHS)))
+LENGTH_LSB = tuple(LENGTHS_WIDTH - sum(LENGTH_WIDTHS[: i + 1]) for i in range(len(LENGTH_WIDTHS)))
+
+
+class Key(NamedTuple):
+    ctx: int = 0
+    src_addr: int = 0
+    dst_addr: int = 0
+    src_port: int = 0
+    dst_port: int = 0
+    proto: int = 0
+    tclass: int = 0
+
+
+def pack_key(key):
+    word = 0
+    for value, width, lsb in zip(key, FIELD_WIDTHS, FIELD_LSB):
+        if not 0 <= value < (1 << width):
+            raise ValueError(f"key field {value:#x} exceeds {width} bits")
+        word |= value << lsb
+    return word
+
+
+def unpack_key(word):
+    return Key(*((word >> lsb) & ((1 << width) - 1) for width, lsb in zip(FIELD_WIDTHS, FIELD_LSB)))
+
+
+def pack_tuser(length, tag):
+    return ((length & 0x3FFF) << 16) | (tag & 0xFFFF)
+
+
+# dimensions: (field index, right shift, width)
+DIMS = (
+    (0, 0, 32),
+    (1, 96, 32), (1, 64, 32), (1, 32, 32), (1, 0, 32),
+    (2, 96, 32), (2, 64, 32), (2, 32, 32), (2, 0, 32),
+    (3, 0, 16),
+    (4, 0, 16),
+    (5, 0, 8),
+    (6, 0, 8),
+)
+NUM_DIMS = len(DIMS)
+DIM_MAX = tuple((1 << width) - 1 for _, _, width in DIMS)
+DIM_NAMES = (
+    "ctx",
+    "src_addr[127:96]", "src_addr[95:64]", "src_addr[63:32]", "src_addr[31:0]",
+    "dst_addr[127:96]", "dst_addr[95:64]", "dst_addr[63:32]", "dst_addr[31:0]",
+    "src_port", "dst_port", "proto", "tclass",
+)
+
+
+def dim_value(key, dim):
+    field, shift, width = DIMS[dim]
+    return (key[field] >> shift) & ((1 << width) - 1)
+
+
+def key_dims(key):
+    return tuple(dim_value(key, dim) for dim in range(NUM_DIMS))
+
+
+def keys_to_dims(keys):
+    return np.array([key_dims(key) for key in keys], dtype=np.uint32).reshape(-1, NUM_DIMS)
+
+
+def prefix_mask(length, width):
+    return ((1 << length) - 1) << (width - length)
+
+
+class Lengths(NamedTuple):
+    ctx: int = 0
+    src_addr: int = 0
+    dst_addr: int = 0
+    src_port: int = 0
+    dst_port: int = 0
+    proto: int = 0
+    tclass: int = 0
+
+
+def pack_lengths(lengths):
+    word = 0
+    for value, width, lsb in zip(lengths, LENGTH_WIDTHS, LENGTH_LSB):
+        if not 0 <= value < (1 << width):
+            raise ValueError(f"length {value} exceeds {width} bits")
+        word |= value << lsb
+    return word
+
+
+def unpack_lengths(word):
+    return Lengths(*((word >> lsb) & ((1 << width) - 1) for width, lsb in zip(LENGTH_WIDTHS, LENGTH_LSB)))
+
+
+def lengths_legal(lengths):
+    return all(length <= width for length, width in zip(lengths, FIELD_WIDTHS))
+
+
+@dataclass(frozen=True)
+class Rule:
+    """One megaflow prefix entry: per-field value and prefix length, and its flow index."""
+
+    flow: int
+    value: Key
+    lengths: Lengths
+
+    def canonical(self):
+        """Same rule with value bits below each prefix cleared."""
+        value = Key(*(v & prefix_mask(l, w) for v, l, w in zip(self.value, self.lengths, FIELD_WIDTHS)))
+        return Rule(self.flow, value, self.lengths)
+
+    def field_masks(self):
+        return tuple(prefix_mask(l, w) for l, w in zip(self.lengths, FIELD_WIDTHS))
+
+    def dim_masks(self):
+        masks = self.field_masks()
+        return tuple((masks[f] >> s) & ((1 << w) - 1) for f, s, w in DIMS)
+
+    def dim_values(self):
+        return tuple((self.value[f] >> s) & ((1 << w) - 1) for f, s, w in DIMS)
+
+    def ranges(self):
+        """Per-dimension inclusive (lo, hi); a prefix is exactly this product of ranges."""
+        out = []
+        for value, mask, top in zip(self.dim_values(), self.dim_masks(), DIM_MAX):
+            lo = value & mask
+            out.append((lo, lo | (top & ~mask)))
+        return tuple(out)
+
+    def matches(self, key):
+        return all((k ^ v) & m == 0 for k, v, m in zip(key, self.value, self.field_masks()))
+
+    def overlaps(self, other):
+        return all(
+            a[0] <= b[1] and b[0] <= a[1] for a, b in zip(self.ranges(), other.ranges())
+        )
+
+
+def rule_arrays(rules):
+    """Masked values and masks, shape (n, 13), for vectorised prefix match."""
+    masks = np.array([r.dim_masks() for r in rules], dtype=np.uint32).reshape(-1, NUM_DIMS)
+    values = np.array([r.dim_values() for r in rules], dtype=np.uint32).reshape(-1, NUM_DIMS) & masks
+    return values, masks
+
+
+class NodeKind(IntEnum):
+    EMPTY = 0
+    LEAF = 1
+    SPLIT_NODE = 2
+    SPLIT_LEAF = 3
+
+
+NODE_DATA_WIDTH = 49
+RULE_DATA_WIDTH = 393
+OVF_DATA_WIDTH = 689
+
+
+@dataclass(frozen=True)
+class Node:
+    kind: NodeKind = NodeKind.EMPTY
+    dim: int = 0
+    threshold: int = 0
+    child: int = 0
+
+    def pack(self):
+        return (int(self.kind) << 47) | (self.dim << 43) | (self.threshold << 11) | self.child
+
+    @staticmethod
+    def unpack(data):
+        return Node(NodeKind((data >> 47) & 3), (data >> 43) & 0xF, (data >> 11) & 0xFFFFFFFF, data & 0x7FF)
+
+
+EMPTY_NODE = Node()
+
+
+@dataclass(frozen=True)
+class SlotData:
+    """Contents of one rule slot as written (valid bit included)."""
+
+    valid: int = 0
+    flow: int = 0
+    value: Key = Key()
+    lengths: Lengths = Lengths()
+
+    def pack(self):
+        return (self.valid << 392) | (self.flow << 376) | (pack_key(self.value) << 40) | pack_lengths(self.lengths)
+
+    @staticmethod
+    def unpack(data):
+        return SlotData(
+            (data >> 392) & 1,
+            (data >> 376) & 0xFFFF,
+            unpack_key((data >> 40) & ((1 << KEY_WIDTH) - 1)),
+            unpack_lengths(data & ((1 << LENGTHS_WIDTH) - 1)),
+        )
+
+    @staticmethod
+    def of_rule(rule):
+        return SlotData(1, rule.flow, rule.value, rule.lengths)
+
+    def rule(self):
+        return Rule(self.flow, self.value, self.lengths)
+
+
+EMPTY_SLOT = SlotData()
+
+
+@dataclass(frozen=True)
+class OverflowEntry:
+    valid: int = 0
+    flow: int = 0
+    value: int = 0
+    mask: int = 0
+
+    def pack(self):
+        return (self.valid << 688) | (self.flow << 672) | (self.value << 336) | self.mask
+
+    def matches(self, key):
+        return bool(self.valid) and (pack_key(key) ^ self.value) & self.mask == 0
+
+
+class Status(IntEnum):
+    MISS = 0
+    HIT = 1
+    ERROR = 2
+
+
+class Cause(IntEnum):
+    NONE = 0
+    ECC = 1
+    CONFLICT = 2
+    OVF_ECC = 3
+
+
+@dataclass(frozen=True)
+class Result:
+    status: int
+    cause: int
+    flow: int
+    tag: int = 0
+    stamp: int = 0
+    pad: int = 0
+
+    def pack(self):
+        return (
+            (self.status & 3)
+            | ((self.cause & 0xF) << 2)
+            | ((self.pad & 3) << 6)
+            | ((self.flow & 0xFFFF) << 8)
+            | ((self.tag & 0xFFFF) << 24)
+            | ((self.stamp & 0xFFFFFFFF) << 40)
+        )
+
+    @staticmethod
+    def unpack(tdata):
+        tdata = int(tdata)
+        return Result(
+            status=tdata & 3,
+            cause=(tdata >> 2) & 0xF,
+            flow=(tdata >> 8) & 0xFFFF,
+            tag=(tdata >> 24) & 0xFFFF,
+            stamp=(tdata >> 40) & 0xFFFFFFFF,
+            pad=(tdata >> 6) & 3,
+        )
+
+    def verdict(self):
+        return (self.status, self.cause, self.flow)
+
+    def __str__(self):
+        name = {0: "miss", 1: "hit", 2: "error", 3: "status3"}[self.status]
+        text = f"{name} cause={self.cause} flow={self.flow} tag={self.tag} stamp={self.stamp}"
+        return text + (f" pad={self.pad}" if self.pad else "")
