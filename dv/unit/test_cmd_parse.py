@@ -1,0 +1,374 @@
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dv.builder import Builder
+from dv.gen import generate, random_key, table1_build
+from dv.model import BUILD_NOW, Model
+from dv.model.cases import sequence_cases, validator_cases
+from dv.model.commands import CmdStatus, Command, Opcode, node_write, nop, ovf_write, slot_write
+from dv.model.formats import Lengths, Node, NodeKind, OverflowEntry, SlotData
+from dv.unit import layouts
+from dv.unit.common import CheckError, configuration, read, reset, start_clock
+
+WATCHDOG_CYCLES = 2000
+TRACE = bool(os.environ.get("ERY_TRACE"))
+
+
+class ParseBench:
+    """Feeds ring entries, plays the token FIFO and the completion writer, and checks both against the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cfg = configuration(dut)
+        self.model = Model(self.cfg, build=BUILD_NOW)
+        self.entries = deque()
+        self.index = 0
+        self.expected_completions = deque()
+        self.expected_tokens = deque()
+        self.pending = []
+        self.committed = 0
+        self.completed = 0
+        self.edge = 0
+        self.quiet = 0
+        self.space_rate = 1.0
+        self.ready_rate = 1.0
+        self.rng = random.Random(5)
+
+    async def start(self):
+        dut = self.dut
+        layouts.fit_token_width(len(dut.tok_token))
+        dut.cmd_valid.value = 0
+        dut.cmd_data.value = 0
+        dut.cmd_index.value = 0
+        dut.cmd_bus_error.value = 0
+        dut.inject_en.value = 0
+        dut.tok_space.value = 1
+        dut.cpl_ready.value = 1
+        await start_clock(dut)
+        await reset(dut)
+
+    def queue(self, commands, bus_errors=None):
+        errors = bus_errors or [False] * len(commands)
+        for command, error in zip(commands, errors, strict=True):
+            raw = command.to_bytes() if isinstance(command, Command) else bytes(command)
+            self.entries.append((raw, bool(error)))
+
+    def accept(self, entry, bus_error):
+        tokens_before = len(self.model.tokens)
+        for completion in self.model.submit(entry, bus_error=bus_error):
+            self.expected_completions.append(completion)
+        for token in self.model.tokens[tokens_before:]:
+            self.expected_tokens.append(token)
+
+    def check_token(self, word):
+        if not self.expected_tokens:
+            raise CheckError(f"edge {self.edge}: token committed that no accepted command issues: "
+                             f"{layouts.token_fields(word)}")
+        want = self.expected_tokens.popleft()
+        got = layouts.token_fields(word)
+        fields = {"op": layouts.TOKEN_OPS[want.op], "tree": want.tree, "row": want.row, "data": want.codeword}
+        if want.op == Opcode.NODE_WR:
+            fields["level"] = want.level
+        if want.op == Opcode.SLOT_WR:
+            fields["slot"] = want.slot
+        wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
+        if wrong:
+            detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
+            history = "; ".join(f"{c.cmd_id}:{c.status:#x}" for c in self.model.completions[-6:])
+            raise CheckError(f"edge {self.edge}: token of command {want.cmd_id}: {detail} "
+                             f"(got {dict((k, hex(v)) for k, v in got.items() if k != 'data')}; "
+                             f"last statuses {history})")
+
+    def check_completion(self, word):
+        got = layouts.cpl_fields(word)
+        if not self.expected_completions:
+            raise CheckError(f"edge {self.edge}: completion that no command asked for: {got}")
+        want = self.expected_completions.popleft()
+        pairs = {"cmd_id": want.cmd_id, "status": want.status, "opcode": want.opcode, "packets": 0, "bytes": 0}
+        wrong = {name: (got[name], value) for name, value in pairs.items() if got[name] != value}
+        if wrong:
+            detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
+            raise CheckError(f"edge {self.edge}: completion of command {want.cmd_id} (opcode {want.opcode:#x}): {detail}")
+        issued = sum(1 for c in self.model.completions[: self.completed + 1] if c.status == 0 and c.opcode in (1, 2))
+        if self.committed < issued:
+            raise CheckError(f"edge {self.edge}: command {want.cmd_id} completed before its token was committed")
+        self.completed += 1
+
+    def busy(self):
+        return bool(self.entries or self.expected_completions or self.expected_tokens or self.pending)
+
+    async def cycle(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        if self.entries:
+            raw, error = self.entries[0]
+            dut.cmd_valid.value = 1
+            dut.cmd_data.value = int.from_bytes(raw, "little")
+            dut.cmd_index.value = self.index & 0xFFFF
+            dut.cmd_bus_error.value = int(error)
+        else:
+            dut.cmd_valid.value = 0
+            dut.cmd_bus_error.value = 0
+        space = int(self.rng.random() < self.space_rate)
+        ready = int(self.rng.random() < self.ready_rate)
+        dut.tok_space.value = space
+        dut.cpl_ready.value = ready
+
+        # sample the handshakes before the edge that takes them
+        await ReadOnly()
+        self.edge += 1
+        progress = False
+        if self.entries and read(dut.cmd_ready):
+            if TRACE:
+                command = Command.from_bytes(self.entries[0][0])
+                dut._log.info("edge %d accept id %d op %d tree %d level %d row %d slot %d", self.edge,
+                              command.cmd_id, command.opcode, command.tree, command.level, command.row, command.slot)
+            self.accept(*self.entries.popleft())
+            self.index += 1
+            progress = True
+        if TRACE and (read(dut.tok_push) or read(dut.tok_commit) or read(dut.tok_rollback)):
+            fields = layouts.token_fields(read(dut.tok_token))
+            dut._log.info("edge %d push %d commit %d rollback %d space %d: tree %d level %d row %d slot %d tag %d",
+                          self.edge, read(dut.tok_push), read(dut.tok_commit), read(dut.tok_rollback), space,
+                          fields["tree"], fields["level"], fields["row"], fields["slot"], fields["cpl_tag"])
+        if read(dut.tok_push):
+            if not space:
+                raise CheckError(f"edge {self.edge}: token pushed while tok_space was low")
+            self.pending.append(read(dut.tok_token))
+        if read(dut.tok_rollback):
+            self.pending.clear()
+        if read(dut.tok_commit):
+            for word in self.pending:
+                self.check_token(word)
+                self.committed += 1
+            self.pending.clear()
+            progress = True
+        if ready and read(dut.cpl_valid):
+            self.check_completion(read(dut.cpl_data))
+            progress = True
+        self.quiet = 0 if progress or not self.busy() else self.quiet + 1
+        if self.quiet > WATCHDOG_CYCLES:
+            raise CheckError(f"watchdog: no progress for {WATCHDOG_CYCLES} cycles with "
+                             f"{len(self.entries)} entries queued and {len(self.expected_completions)} completions due")
+        await RisingEdge(dut.clk)
+
+    async def drain(self):
+        while self.busy():
+            await self.cycle()
+        for _ in range(8):
+            await self.cycle()
+        if not read(self.dut.idle):
+            raise CheckError("idle is low after every command completed")
+
+    async def set_inject(self, enabled):
+        await self.drain()
+        await FallingEdge(self.dut.clk)
+        self.dut.inject_en.value = int(enabled)
+        self.model.inject_en = enabled
+
+
+def random_write(cfg, rng, pool):
+    if rng.random() < 0.5:
+        level = rng.randrange(cfg.levels + 1)
+        kind = NodeKind(rng.randrange(4))
+        dim = rng.randrange(13)
+        threshold = rng.getrandbits((32, 32, 32, 32, 32, 32, 32, 32, 32, 16, 16, 8, 8)[dim])
+        child = rng.randrange(cfg.rows(min(level + 1, cfg.levels)) - 1)
+        if kind == NodeKind.EMPTY:
+            node = Node()
+        elif kind == NodeKind.LEAF:
+            node = Node(kind, 0, 0, child)
+        else:
+            node = Node(kind, dim, threshold, child)
+        if kind == NodeKind.SPLIT_NODE and level == cfg.levels:
+            node = Node(NodeKind.SPLIT_LEAF, dim, threshold, rng.randrange(cfg.leaf_rows - 1))
+        return node_write(rng.randrange(cfg.trees), level, rng.randrange(cfg.rows(level)), node)
+    rule = rng.choice(pool)
+    data = SlotData.of_rule(rule) if rng.random() < 0.85 else SlotData(0, 0, random_key(rng), Lengths())
+    return slot_write(rng.randrange(cfg.trees), rng.randrange(cfg.leaf_rows), rng.randrange(cfg.leaf_slots), data)
+
+
+def corrupt(command, rng):
+    """Flip one to three bits, mostly in the header and the node or length fields."""
+    entry = command.entry()
+    for _ in range(rng.choice((1, 1, 2, 3))):
+        region = rng.random()
+        if region < 0.6:
+            bit = rng.randrange(0, 192)
+        elif region < 0.8:
+            bit = rng.randrange(128, 192) if command.opcode == Opcode.NODE_WR else rng.randrange(464, 512)
+        else:
+            bit = rng.randrange(512)
+        entry ^= 1 << bit
+    return entry.to_bytes(64, "little")
+
+
+def rule_pool(cfg):
+    rules = []
+    for mix in ("acl", "fw", "ipc"):
+        rules += generate(mix, 3, 100, max_flows=cfg.flows).rules
+    return rules
+
+
+@cocotb.test()
+async def validation_rules_in_order(dut):
+    """Every validation case of the reference table, with and without injection enabled."""
+    bench = ParseBench(dut)
+    await bench.start()
+    for enabled in (False, True):
+        await bench.set_inject(enabled)
+        cases = [case for case in validator_cases() if case[2] == enabled]
+        bench.queue([command.with_id(number) for number, (_, command, _, _) in enumerate(cases)])
+        await bench.drain()
+    first, second = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=77)
+    bench.queue([first, second, nop(78), Command(Opcode.OVF_MASK, 79), nop(80)])
+    await bench.drain()
+    dut._log.info("%d completions checked", bench.completed)
+
+
+@cocotb.test()
+async def entry_order_and_bus_errors(dut):
+    """Outcomes that depend on the entry before, and entries whose fetch returned an error response."""
+    bench = ParseBench(dut)
+    await bench.start()
+    for _, entries, _ in sequence_cases():
+        bench.queue([entry for entry, _ in entries], [error for _, error in entries])
+    await bench.drain()
+
+    rng = random.Random(26)
+    pool = rule_pool(bench.cfg)
+    commands, errors = [], []
+    for number in range(400):
+        choice = rng.random()
+        if choice < 0.1:
+            commands += ovf_write(rng.randrange(16), OverflowEntry(1, 7, 1, 1), cmd_id=number)
+            errors += [rng.random() < 0.2, rng.random() < 0.2]
+            continue
+        command = Command(Opcode.OVF_MASK, number) if choice < 0.15 else random_write(bench.cfg, rng, pool)
+        commands.append(command.with_id(number))
+        errors.append(rng.random() < 0.15)
+    bench.queue(commands, errors)
+    await bench.drain()
+    statuses = [c.status for c in bench.model.completions]
+    for status in (CmdStatus.BUS_ERROR, CmdStatus.NOT_SUPPORTED, CmdStatus.BAD_OPCODE, CmdStatus.OK):
+        if status not in statuses:
+            raise CheckError(f"no completion with status {status.name}")
+    dut._log.info("%d completions checked, %d bus errors", bench.completed, statuses.count(CmdStatus.BUS_ERROR))
+
+
+@cocotb.test()
+async def builder_streams(dut):
+    """Whole command streams of the tree builder: every command accepted, every token exact."""
+    bench = ParseBench(dut)
+    await bench.start()
+    _, result = table1_build(bench.cfg)
+    bench.queue(result.commands)
+    for mix in ("acl", "ipc"):
+        build = Builder(bench.cfg, first_id=0x8000).build(generate(mix, 4, 120, max_flows=bench.cfg.flows).rules)
+        bench.queue(build.commands)
+    await bench.drain()
+    if bench.committed < 200:
+        raise CheckError(f"only {bench.committed} tokens checked")
+
+
+@cocotb.test()
+async def malformed_commands(dut):
+    """Random writes with flipped bits and random backpressure; statuses and tokens from the model."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(21)
+    pool = rule_pool(bench.cfg)
+    statuses = set()
+    for phase in range(6):
+        await bench.set_inject(phase % 2 == 1)
+        bench.space_rate = rng.choice((1.0, 0.7, 0.3))
+        bench.ready_rate = rng.choice((1.0, 0.7, 0.3))
+        batch = []
+        for number in range(500):
+            command = random_write(bench.cfg, rng, pool).with_id(phase << 12 | number)
+            if rng.random() < 0.3:
+                command.inject_count = rng.randrange(4)
+                command.inject_pos0 = rng.randrange(410)
+                command.inject_pos1 = rng.randrange(410)
+            batch.append(corrupt(command, rng) if rng.random() < 0.6 else command.to_bytes())
+        bench.queue(batch)
+        await bench.drain()
+        statuses |= {c.status for c in bench.model.completions}
+    dut._log.info("statuses seen: %s", sorted(statuses))
+    if len(statuses) < 10:
+        raise CheckError(f"only statuses {sorted(statuses)} were exercised")
+
+
+@cocotb.test()
+async def injection_positions(dut):
+    """Injected bits land on the codeword positions the command names, at both ends of each codeword."""
+    bench = ParseBench(dut)
+    await bench.start()
+    await bench.set_inject(True)
+    rng = random.Random(22)
+    pool = rule_pool(bench.cfg)
+    commands = []
+    for width, make in ((56, lambda: random_write(bench.cfg, rng, pool)), (403, None)):
+        for position in (0, 1, 48, 49, width - 8, width - 1, width):
+            for second in (None, position, rng.randrange(width)):
+                while True:
+                    command = make() if make else slot_write(0, rng.randrange(bench.cfg.leaf_rows),
+                                                             rng.randrange(8), rng.choice(pool))
+                    if (command.opcode == Opcode.NODE_WR) == (width == 56):
+                        break
+                inject = [position] if second is None else [position, second]
+                command.inject_count = len(inject)
+                command.inject_pos0 = inject[0]
+                command.inject_pos1 = inject[-1]
+                commands.append(command.with_id(len(commands)))
+    bench.queue(commands)
+    await bench.drain()
+
+
+@cocotb.test()
+async def stalls_on_tokens_and_completions(dut):
+    """Long stretches without FIFO space or completion space: nothing is lost, duplicated or reordered."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(23)
+    pool = rule_pool(bench.cfg)
+    for space_rate, ready_rate in ((0.05, 1.0), (1.0, 0.05), (0.1, 0.1)):
+        bench.space_rate, bench.ready_rate = space_rate, ready_rate
+        bench.queue([random_write(bench.cfg, rng, pool).with_id(n) if n % 5 else nop(n) for n in range(150)])
+        await bench.drain()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset mid-stream: no push, commit or completion in reset, nothing from before it after, new commands work."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(24)
+    pool = rule_pool(bench.cfg)
+    bench.space_rate = bench.ready_rate = 0.5
+    bench.queue([random_write(bench.cfg, rng, pool).with_id(n) for n in range(80)])
+    for _ in range(60):
+        await bench.cycle()
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.cmd_valid.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("tok_push", "tok_commit", "cpl_valid"):
+            if read(getattr(dut, name)):
+                raise CheckError(f"{name} asserted in reset")
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    fresh = ParseBench(dut)
+    fresh.rng = random.Random(25)
+    fresh.space_rate = fresh.ready_rate = 0.7
+    fresh.queue([random_write(fresh.cfg, rng, pool).with_id(0x4000 + n) for n in range(120)])
+    await fresh.drain()
+

@@ -1,0 +1,351 @@
+import os
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dv.gen import generate, key_beside_rule, key_in_rule, random_key
+from dv.model.commands import Opcode
+from dv.model.formats import EMPTY_SLOT, FIELD_WIDTHS, Key, Lengths, Rule, SlotData
+from dv.model.secded import RULE_CODE
+from dv.model.units import expect_leaf
+from dv.unit import layouts
+from dv.unit.common import CheckError, configuration, parameter, read, reset, start_clock
+
+LATENCY = 4
+# key_i trails slot_i and walk_i by one cycle, as the lane's key register does
+KEY_DELAY = int(os.environ.get("ERY_KEY_DELAY", "1"))
+NODE_WR = layouts.TOKEN_OPS[Opcode.NODE_WR]
+SLOT_WR = layouts.TOKEN_OPS[Opcode.SLOT_WR]
+
+
+class LeafBench:
+    """Drives one slot per cycle and checks each key's tree result LATENCY cycles later."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cfg = configuration(dut)
+        self.tree = parameter(dut, "TREE", 1)
+        self.rows = {}
+        self.pending = {}
+        self.edge = 0
+        self.checked = 0
+        self.keys = 0
+        self.key_line = [0] * (KEY_DELAY + 1)
+        self.outcomes = Counter()
+
+    async def start(self):
+        layouts.fit_slot_width(len(self.dut.slot_i))
+        self.idle()
+        await start_clock(self.dut)
+        await reset(self.dut)
+
+    def idle(self):
+        self.dut.slot_i.value = layouts.slot(layouts.SLOT_BUBBLE)
+        self.dut.walk_i.value = 0
+        self.send_key(0)
+
+    def send_key(self, packed):
+        self.key_line = [packed] + self.key_line[:-1]
+        self.dut.key_i.value = self.key_line[-1]
+
+    # stimulus items
+
+    def slot_write(self, tree, row, slot, data, flips=()):
+        codeword = RULE_CODE.inject(RULE_CODE.encode(data.pack()), flips)
+        word = layouts.token_word(SLOT_WR, tree=tree, row=row, slot=slot, data=codeword)
+        return ("token", word, (row, slot, data, codeword) if tree == self.tree else None)
+
+    def node_write(self, row, data):
+        return ("token", layouts.token_word(NODE_WR, tree=self.tree, level=1, row=row, data=data), None)
+
+    def init_row(self, row):
+        return ("init", row)
+
+    def contents(self, row):
+        return self.rows.get(row, [(None, None)] * self.cfg.leaf_slots)
+
+    def lookup(self, key, row=None, ecc_err=False):
+        return ("key", key, row, ecc_err)
+
+    def expected(self, key, row, ecc_err):
+        if ecc_err:
+            return {"ecc_err": 1}
+        if row is None:
+            return {"hit": 0, "conflict": 0, "ecc_err": 0}
+        contents = self.rows.get(row)
+        if contents is None or any(data is None for data, _ in contents):
+            raise CheckError(f"row {row} was read before every slot of it was written")
+        result = expect_leaf(key, [data for data, _ in contents], [codeword for _, codeword in contents])
+        if result.ecc:
+            return {"ecc_err": 1}
+        flows = set(result.flows)
+        if len(flows) > 1:
+            return {"conflict": 1, "ecc_err": 0}
+        if flows:
+            return {"hit": 1, "flow": flows.pop(), "conflict": 0, "ecc_err": 0}
+        return {"hit": 0, "conflict": 0, "ecc_err": 0}
+
+    def drive(self, item):
+        sample_edge = self.edge + 1
+        if item is None:
+            self.idle()
+            return
+        if item[0] == "token":
+            self.dut.slot_i.value = layouts.token_slot(item[1])
+            self.dut.walk_i.value = 0
+            self.send_key(0)
+            if item[2] is not None:
+                row, slot, data, codeword = item[2]
+                self.rows.setdefault(row, [(None, None)] * self.cfg.leaf_slots)[slot] = (data, codeword)
+            return
+        if item[0] == "init":
+            self.dut.slot_i.value = layouts.init_slot(item[1])
+            self.dut.walk_i.value = 0
+            self.send_key(0)
+            if item[1] < self.cfg.leaf_rows:
+                self.rows[item[1]] = [(EMPTY_SLOT, 0)] * self.cfg.leaf_slots
+            return
+        _, key, row, ecc_err = item
+        self.keys += 1
+        self.dut.slot_i.value = layouts.key_slot(key, tag=self.keys & 0xFFFF, stamp=self.keys)
+        self.send_key(layouts.pack_key(key))
+        self.dut.walk_i.value = layouts.walk(at_leaf=row is not None, row=row or 0, ecc_err=ecc_err,
+                                             err_level=1 if ecc_err else 0)
+        self.pending[sample_edge + LATENCY - 1] = (key, row, self.expected(key, row, ecc_err))
+
+    def compare(self):
+        entry = self.pending.pop(self.edge, None)
+        if entry is None:
+            return
+        key, row, want = entry
+        got = layouts.tree_res(read(self.dut.tree_res_o))
+        wrong = {name: (got[name], value) for name, value in want.items() if got[name] != value}
+        if wrong:
+            detail = ", ".join(f"{name} {g} (expected {w})" for name, (g, w) in wrong.items())
+            raise CheckError(f"edge {self.edge}: key {key} on row {row}: {detail}")
+        self.checked += 1
+        if want.get("ecc_err"):
+            self.outcomes["ecc"] += 1
+        elif want.get("conflict"):
+            self.outcomes["conflict"] += 1
+        else:
+            self.outcomes["hit" if want["hit"] else "miss"] += 1
+
+    async def run(self, items, drain=True):
+        """Drive `items` one per cycle; a generator sees the rows as of the item it yields."""
+        source = iter(items)
+        more = True
+        while more or (drain and self.pending):
+            await FallingEdge(self.dut.clk)
+            item = next(source, StopIteration) if more else None
+            if item is StopIteration:
+                more, item = False, None
+            self.drive(item)
+            await RisingEdge(self.dut.clk)
+            self.edge += 1
+            await ReadOnly()
+            self.compare()
+
+    async def init_all(self):
+        await self.run([self.init_row(row) for row in range(self.cfg.leaf_rows)])
+
+
+def rule_pool(cfg, seed):
+    rules = []
+    for mix in ("acl", "fw", "ipc"):
+        rules += generate(mix, seed, 120, max_flows=cfg.flows).rules
+    rng = random.Random(seed)
+    for _ in range(60):
+        lengths = Lengths(*(rng.choice((0, 1, width // 2, width - 1, width)) for width in FIELD_WIDTHS))
+        rules.append(Rule(rng.randrange(cfg.flows), random_key(rng), lengths))
+    return rules
+
+
+@cocotb.test()
+async def latency_and_single_hit(dut):
+    """A written rule is hit by the next key on its row, exactly LATENCY cycles after the key enters."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rule = Rule(7, Key(src_port=0x5000), Lengths(src_port=4))
+    await bench.run([bench.slot_write(bench.tree, 3, 5, SlotData.of_rule(rule))])
+
+    await FallingEdge(dut.clk)
+    key = Key(src_port=0x5ABC)
+    dut.slot_i.value = layouts.key_slot(key)
+    bench.send_key(layouts.pack_key(key))
+    dut.walk_i.value = layouts.walk(at_leaf=True, row=3)
+    seen = []
+    for offset in range(1, 9):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        result = layouts.tree_res(read(dut.tree_res_o))
+        if result["hit"]:
+            seen.append((offset, result["flow"]))
+        await FallingEdge(dut.clk)
+        bench.idle()
+    if seen != [(LATENCY, 7)]:
+        raise CheckError(f"hit seen at (cycle, flow) {seen}; expected flow 7 at cycle {LATENCY} only")
+
+
+@cocotb.test()
+async def prefix_match_per_field(dut):
+    """Each field at lengths 0, 1, half, width-1 and width: the last prefix bit decides, lower bits never."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(11)
+    items = []
+    row = 0
+    for field, width in enumerate(FIELD_WIDTHS):
+        for length in sorted({0, 1, width // 2, width - 1, width}):
+            lengths = [0] * 7
+            lengths[field] = length
+            rule = Rule(rng.randrange(bench.cfg.flows), random_key(rng), Lengths(*lengths))
+            slot = rng.randrange(bench.cfg.leaf_slots)
+            for other in range(bench.cfg.leaf_slots):
+                items.append(bench.slot_write(bench.tree, row, other, SlotData.of_rule(rule) if other == slot else EMPTY_SLOT))
+            for _ in range(3):
+                inside = list(key_in_rule(rule, rng))
+                items.append(bench.lookup(Key(*inside), row))
+                if length:
+                    last = list(inside)
+                    last[field] ^= 1 << (width - length)
+                    items.append(bench.lookup(Key(*last), row))
+                if length < width:
+                    below = list(inside)
+                    below[field] ^= 1 << (width - length - 1)
+                    items.append(bench.lookup(Key(*below), row))
+            row = (row + 1) % bench.cfg.leaf_rows
+    await bench.run(items)
+    dut._log.info("%d keys checked", bench.checked)
+
+
+@cocotb.test()
+async def eight_slots_and_valid_bits(dut):
+    """Eight rules in one row each hit on their own; cleared slots never hit; two flows in one row conflict."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(12)
+    row = bench.cfg.leaf_rows - 1
+    rules = [Rule(100 + slot, Key(dst_port=slot << 13), Lengths(dst_port=3)) for slot in range(8)]
+    items = [bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rule)) for slot, rule in enumerate(rules)]
+    items += [bench.lookup(key_in_rule(rule, rng), row) for rule in rules for _ in range(2)]
+    for slot in (1, 6):
+        data = SlotData(0, rules[slot].flow, rules[slot].value, rules[slot].lengths)
+        items.append(bench.slot_write(bench.tree, row, slot, data))
+    items += [bench.lookup(key_in_rule(rule, rng), row) for rule in rules]
+    items.append(bench.slot_write(bench.tree, row, 1, SlotData(1, 555, Key(), Lengths())))
+    items += [bench.lookup(key_in_rule(rule, rng), row) for rule in rules]
+    items.append(bench.slot_write(bench.tree, row, 1, SlotData(1, rules[3].flow, Key(), Lengths())))
+    items += [bench.lookup(key_in_rule(rules[3], rng), row), bench.lookup(key_in_rule(rules[4], rng), row)]
+    await bench.run(items)
+
+
+@cocotb.test()
+async def writes_against_reads_back_to_back(dut):
+    """A key right behind a write to its row sees it; a key right ahead of it never does."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(13)
+    pool = rule_pool(bench.cfg, 13)
+    items = []
+    for _ in range(300):
+        row = rng.randrange(2)
+        slot = rng.randrange(bench.cfg.leaf_slots)
+        rule = rng.choice(pool)
+        key = key_in_rule(rule, rng)
+        pattern = rng.randrange(4)
+        if pattern == 0:
+            items += [bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rule)), bench.lookup(key, row)]
+        elif pattern == 1:
+            items += [bench.lookup(key, row), bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rule)),
+                      bench.lookup(key, row)]
+        elif pattern == 2:
+            items += [bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rule)), None, bench.lookup(key, row),
+                      bench.slot_write(bench.tree, row, slot, EMPTY_SLOT), bench.lookup(key, row)]
+        else:
+            items += [bench.slot_write(bench.tree ^ 1, row, slot, SlotData.of_rule(rule)), bench.lookup(key, row),
+                      bench.node_write(row, rng.getrandbits(56)), bench.lookup(key, row)]
+    await bench.run(items)
+    dut._log.info("%d keys checked", bench.checked)
+
+
+def random_items(bench, rng, pool, count):
+    hot = [0, 1, 2, bench.cfg.leaf_rows - 1]
+    for _ in range(count):
+        choice = rng.random()
+        row = rng.choice(hot)
+        if choice < 0.5:
+            written = [data for data, _ in bench.contents(row) if data is not None and data.valid]
+            if written and rng.random() < 0.6:
+                key = key_in_rule(rng.choice(written).rule(), rng)
+            elif written and rng.random() < 0.5:
+                key = key_beside_rule(rng.choice(written).rule(), rng)
+            else:
+                key = random_key(rng)
+            yield bench.lookup(key, row if rng.random() < 0.9 else None, rng.random() < 0.03)
+        elif choice < 0.8:
+            slot = rng.randrange(bench.cfg.leaf_slots)
+            tree = bench.tree if rng.random() < 0.85 else (bench.tree + 1) % bench.cfg.trees
+            flips = rng.sample(range(RULE_CODE.width), rng.choice((1, 2))) if rng.random() < 0.04 else ()
+            pick = rng.random()
+            if pick < 0.75:
+                data = SlotData.of_rule(rng.choice(pool))
+            elif pick < 0.82:
+                data = SlotData(1, rng.randrange(bench.cfg.flows), random_key(rng), Lengths())
+            else:
+                data = EMPTY_SLOT
+            yield bench.slot_write(tree, row, slot, data, flips)
+        elif choice < 0.82:
+            yield bench.init_row(row)
+        elif choice < 0.85:
+            yield bench.node_write(row, rng.getrandbits(56))
+        else:
+            yield None
+
+
+@cocotb.test()
+async def random_stream_with_errors(dut):
+    """Random keys, writes, clears, init slots and injected codeword errors on a few hot rows."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(14 + int(getattr(cocotb, "RANDOM_SEED", 0) or 0))
+    await bench.run(random_items(bench, rng, rule_pool(bench.cfg, 14), 4000))
+    dut._log.info("%d keys checked: %s", bench.checked, dict(bench.outcomes))
+    if bench.checked < 1500 or min(bench.outcomes[name] for name in ("hit", "miss", "conflict", "ecc")) < 20:
+        raise CheckError(f"too few outcomes of some kind: {dict(bench.outcomes)}")
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of a stream, then init and a fresh stream behave as from the start."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(15)
+    pool = rule_pool(bench.cfg, 15)
+    items = []
+    for _ in range(60):
+        row = rng.randrange(4)
+        rule = rng.choice(pool)
+        items += [bench.slot_write(bench.tree, row, rng.randrange(8), SlotData.of_rule(rule)),
+                  bench.lookup(key_in_rule(rule, rng), row)]
+    await bench.run(items, drain=False)
+    await FallingEdge(dut.clk)
+    await reset(dut)
+    bench.pending.clear()
+    bench.rows.clear()
+    await bench.init_all()
+    items = []
+    for _ in range(200):
+        row = rng.randrange(4)
+        rule = rng.choice(pool)
+        items += [bench.slot_write(bench.tree, row, rng.randrange(8), SlotData.of_rule(rule)),
+                  bench.lookup(key_in_rule(rule, rng), row), bench.lookup(random_key(rng), row)]
+    await bench.run(items)
