@@ -1,0 +1,231 @@
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+from .draw import HERE, REPO, TABLE, read_table, write_table
+
+RESULTS = HERE / "results.tsv"
+WAIVERS = HERE / "waivers.tsv"
+WAIVERS_MAX = 2
+RESULT_COLUMNS = ("id", "test", "outcome", "detail")
+RESULTS_TITLE = ("# Outcome of the last run of each mutant in mutants.tsv. A mutant is killed when a test that passes\n"
+                 "# on the unchanged RTL fails, or the testbench's cycle watchdog fires. A build error or a\n"
+                 "# wall-clock time-out is never a kill.")
+IGNORED = shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build", "results.xml")
+
+
+def locate(lines, row):
+    """Index of the row's line: at its recorded number, else the nearest line with exactly its old text."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index] == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return None
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    return index + 1
+
+
+def read_results(folder):
+    """{test name: failure text or None}, or None when the suite left no results."""
+    results = folder / "results.xml"
+    if not results.exists():
+        return None
+    cases = {}
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        problems = case.findall("failure") + case.findall("error")
+        text = " ".join((problem.get("message") or "") + (problem.text or "") for problem in problems)
+        cases[case.get("name")] = text if problems else None
+    return cases
+
+
+def suite_run(name, work, args):
+    """Run one suite in the copy at `work`; returns (cases or None, exit code, log text)."""
+    command = ["make", "--no-print-directory", f"suite-{name}", f"SEED={args.seed}", "BUILD=build"]
+    if args.sim:
+        command.append(f"SIM={args.sim}")
+    with open(work / "log.txt", "w") as log:
+        subprocess.run(command, cwd=work / "tree", stdout=log, stderr=subprocess.STDOUT,
+                       timeout=args.timeout, check=False)
+    folders = sorted((work / "tree" / "build" / "test").glob(f"*/{name}"))
+    if not folders:
+        return None, None, ""
+    folder = folders[0]
+    rc_file = folder / "rc"
+    rc = rc_file.read_text().strip() if rc_file.exists() else None
+    sim_log = folder / "sim.log"
+    return read_results(folder), rc, sim_log.read_text(errors="replace") if sim_log.exists() else ""
+
+
+def prepare(work):
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree(REPO, work / "tree", ignore=IGNORED)
+
+
+def baseline(name, args):
+    work = Path(args.build) / f"baseline-{name}"
+    prepare(work)
+    cases, rc, _ = suite_run(name, work, args)
+    if not cases:
+        raise SystemExit(f"baseline of suite {name} left no results; see {work / 'log.txt'}")
+    passing = {test for test, failure in cases.items() if failure is None}
+    return {"passing": passing, "failing": sorted(set(cases) - passing), "rc": rc}
+
+
+def mutant(row, base, args):
+    """Outcome and detail of one row."""
+    if not base["passing"]:
+        return "not run", "no test of the suite passes without the fault"
+    work = Path(args.build) / row["id"]
+    prepare(work)
+    line = apply(row, work / "tree")
+    if line is None:
+        return "line gone", f"{row['file']} has no line '{row['old'].strip()}'"
+    moved = f"applied at line {line}; " if line != int(row["line"]) else ""
+    try:
+        cases, rc, sim_log = suite_run(row["test"], work, args)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"{moved}no verdict within {args.timeout:.0f} s"
+    if cases is None:
+        # cocotb logs through its regression manager once the design has elaborated
+        if "cocotb.regression" not in sim_log:
+            return "does not build", f"{moved}see {work / 'log.txt'}"
+        return "no result", f"{moved}the simulator stopped without results; see {work / 'log.txt'}"
+    failed = sorted(test for test in base["passing"] if cases.get(test, "missing") is not None)
+    if any("watchdog" in (cases.get(test) or "").lower() for test in failed):
+        return "killed (watchdog)", moved + ", ".join(failed)
+    if failed:
+        return "killed", moved + ", ".join(failed)
+    if rc not in (None, "0") and base["rc"] == "0":
+        return "killed (simulator exit code)", f"{moved}exit code {rc}"
+    return "survived", moved + f"{len(base['passing'])} passing tests still pass"
+
+
+def read_waivers(path=WAIVERS):
+    """{id: reason} of survivors that are accepted, each with its reason."""
+    waivers = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            fields = text.split("\t")
+            if text.startswith("#") or fields[0] == "id" or not text.strip():
+                continue
+            waivers[fields[0]] = fields[1]
+    if len(waivers) > WAIVERS_MAX:
+        raise SystemExit(f"{path}: {len(waivers)} waivers, at most {WAIVERS_MAX} are allowed")
+    return waivers
+
+
+def revision():
+    """The commit of the RTL that was run, and any file of rtl/ that differs from it."""
+    try:
+        head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=REPO, capture_output=True, text=True,
+                              check=True).stdout.strip()
+        changed = subprocess.run(["git", "status", "--porcelain", "--", "rtl"], cwd=REPO, capture_output=True,
+                                 text=True, check=True).stdout.split("\n")
+    except (OSError, subprocess.CalledProcessError):
+        return "rtl outside git"
+    changed = [line[3:] for line in changed if line.strip()]
+    return f"rtl at {head}" + (f", changed in {', '.join(changed)}" if changed else "")
+
+
+def write_results(rows, outcomes, bases, args):
+    path = Path(args.results)
+    kept = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            fields = text.split("\t")
+            if text.startswith("#") or fields[0] == "id" or len(fields) != len(RESULT_COLUMNS):
+                continue
+            kept[fields[0]] = dict(zip(RESULT_COLUMNS, fields))
+    for row in rows:
+        outcome, detail = outcomes[row["id"]]
+        kept[row["id"]] = {"id": row["id"], "test": row["test"], "outcome": outcome, "detail": detail}
+    lines = [RESULTS_TITLE, f"# {revision()}, simulator {args.sim or '(make default)'}, seed {args.seed}"]
+    for name, base in sorted(bases.items()):
+        failing = ", ".join(base["failing"]) or "none"
+        lines.append(f"# baseline {name}: {len(base['passing'])} tests pass, failing without any fault: {failing}")
+    lines.append("\t".join(RESULT_COLUMNS))
+    order = sorted(kept, key=lambda key: int(key[1:]))
+    lines += ["\t".join(kept[key][column] for column in RESULT_COLUMNS) for key in order]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="apply each mutant to a copy of the repository and run its suite")
+    parser.add_argument("ids", nargs="*", help="mutant ids (every selected row by default)")
+    parser.add_argument("--suites", help="comma-separated suites; only rows that name one of them")
+    parser.add_argument("--unit", action="append", default=[], help="only rows of this unit")
+    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--results", default=str(RESULTS))
+    parser.add_argument("--build", default=os.environ.get("ERY_MUTANT_BUILD", str(REPO / "build" / "mutants")))
+    parser.add_argument("--sim", default=os.environ.get("SIM"), help="simulator for make (its default if unset)")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=float, default=1800.0, help="wall-clock seconds per run, never a kill")
+    parser.add_argument("--prune", action="store_true",
+                        help="drop rows that do not build or whose line is gone from the table")
+    args = parser.parse_args(argv)
+
+    suites = set(args.suites.split(",")) if args.suites else None
+    table = Path(args.table)
+    all_rows = read_table(table)
+    rows = [row for row in all_rows
+            if (not args.ids or row["id"] in args.ids) and (not args.unit or row["unit"] in args.unit)
+            and (suites is None or row["test"] in suites)]
+    if not rows:
+        print("no mutant selected")
+        return 1
+
+    waivers = read_waivers()
+    start = time.time()
+    tests = sorted({row["test"] for row in rows})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        bases = dict(zip(tests, pool.map(lambda name: baseline(name, args), tests)))
+        for name, base in bases.items():
+            print(f"baseline  {name}: {len(base['passing'])} tests pass, failing: {', '.join(base['failing']) or 'none'}")
+        outcomes = dict(zip((row["id"] for row in rows), pool.map(lambda row: mutant(row, bases[row["test"]], args), rows)))
+    for key, (outcome, detail) in outcomes.items():
+        if outcome == "survived" and key in waivers:
+            outcomes[key] = ("survived (waived)", waivers[key])
+
+    counts = {}
+    for row in rows:
+        outcome, detail = outcomes[row["id"]]
+        group = "waived" if outcome == "survived (waived)" else outcome.split(" (")[0]
+        counts[group] = counts.get(group, 0) + 1
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']}  {row['test']}: {outcome}  {detail}")
+    write_results(rows, outcomes, bases, args)
+
+    gone = {row["id"] for row in rows if outcomes[row["id"]][0] in ("does not build", "line gone")}
+    if args.prune and gone:
+        write_table([row for row in all_rows if row["id"] not in gone], table)
+        print(f"removed from {table}: {', '.join(sorted(gone))}")
+
+    summary = ", ".join(f"{count} {group}" for group, count in sorted(counts.items()))
+    print(f"mutants: {summary} ({time.time() - start:.0f} s)")
+    decided = all(outcomes[row["id"]][0].startswith(("killed", "survived (waived)")) or row["id"] in gone
+                  for row in rows)
+    return 0 if decided else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
