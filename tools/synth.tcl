@@ -1,0 +1,43 @@
+foreach word $argv {
+  set split [string first = $word]
+  if {$split < 1} {
+    error "synth.tcl: expected key=value, got '$word'"
+  }
+  set arg([string range $word 0 [expr {$split - 1}]]) [string range $word [expr {$split + 1}] end]
+}
+foreach key {top files params libs macro_libs dont_use sdc out threads} {
+  if {![info exists arg($key)]} {
+    error "synth.tcl: missing $key="
+  }
+}
+set out $arg(out)
+
+# standard cells first, since the first library sets the time unit
+foreach lib [concat $arg(libs) $arg(macro_libs)] {
+  read_liberty $lib
+}
+set_dont_use $arg(dont_use)
+set_thread_count $arg(threads)
+
+# registers keep the polarity of the RTL for the equivalence check
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+
+set rtl_options [list -top $arg(top)]
+foreach param $arg(params) {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}$arg(files)
+read_sdc $arg(sdc)
+
+synthesize -effort medium
+
+# the estimate buffers wide nets as layout will; report_checks leaves them unbuffered
+report_estimate > $out/worst_paths.txt
+report_checks -path_count 20 > $out/unbuffered_paths.txt
+report_results > $out/results.txt
+report_design_area > $out/area.txt
+report_cell_usage > $out/cell_usage.txt
+report_memories > $out/memories.txt
+report_check_types -max_slew -max_capacitance -max_fanout > $out/design_rules.txt
+write_netlist $out/$arg(top).v
