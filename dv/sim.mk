@@ -1,0 +1,124 @@
+SEED ?= 1
+TEST_JOBS ?= $(shell nproc)
+
+# suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
+# toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
+# random values
+SUITES := top top_full cmd_parse leaf_stage
+
+top_MODULE := dv.tests.test_top
+top_TOPLEVEL := ery_pce_top
+top_PARAMS := SIZE=1
+
+top_full_MODULE := dv.tests.test_top_full
+top_full_TOPLEVEL := ery_pce_top
+top_full_PARAMS := SIZE=0
+
+cmd_parse_MODULE := dv.unit.test_cmd_parse
+cmd_parse_TOPLEVEL := ery_cmd_parse_tb
+cmd_parse_PARAMS := SIZE=1
+cmd_parse_SOURCES := dv/unit/ery_cmd_parse_tb.sv
+
+leaf_stage_MODULE := dv.unit.test_leaf_stage
+leaf_stage_TOPLEVEL := ery_leaf_stage_tb
+leaf_stage_PARAMS := SIZE=1
+leaf_stage_SOURCES := dv/unit/ery_leaf_stage_tb.sv
+
+TEST_FOLDERS := dv/tests dv/unit
+TESTS ?= $(SUITES)
+SIM_DIR := $(CURDIR)/$(BUILD)/test/$(SIM)
+
+PYGPI_PYTHON_BIN = $(shell cocotb-config --python-bin)
+GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
+
+# $(1) suite, $(2) its build folder; the parameters are also given to the testbench as ERY_<name>
+define cocotb_env
+COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
+COCOTB_RESULTS_FILE=$(2)/results.xml COCOTB_RANDOM_SEED=$(SEED) $(addprefix ERY_,$($(1)_PARAMS)) \
+PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) "GPI_USERS=$(GPI_USERS)" PYTHONPATH=$(CURDIR)
+endef
+
+# cocotb's own Verilator flow; the binary ignores the compile options that it is handed again
+define sim_verilator
+env "COMPILE_ARGS=--assert --timing -Wno-fatal $(addprefix -G,$($(1)_PARAMS)) \
+  $(if $($(1)_RANDOM_INIT),--x-initial unique)" \
+  "COCOTB_PLUSARGS=$(if $($(1)_RANDOM_INIT),+verilator+rand+reset+2 +verilator+seed+$(SEED))" \
+  $(addprefix ERY_,$($(1)_PARAMS)) PYTHONPATH=$(CURDIR) \
+  $(MAKE) --no-print-directory -C $(2) -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
+  "VERILOG_SOURCES=$(addprefix $(CURDIR)/,$(MACRO_MODELS) $(RTL_FILES) $($(1)_SOURCES))" \
+  COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_RESULTS_FILE=$(2)/results.xml \
+  COCOTB_RANDOM_SEED=$(SEED) SIM_BUILD=$(2)/sim_build > $(2)/sim.log 2>&1; \
+  echo $$? > $(2)/rc
+endef
+
+ifeq ($(value sim_$(SIM)),)
+$(error SIM=$(SIM): no such simulator in tools/flow.mk or dv/sim.mk)
+endif
+
+SUITE_RUNS := $(addprefix suite-,$(TESTS))
+
+# the exit code is kept beside the results, because a simulator may exit 0 on a failed test or report a
+# failed assertion only in its exit code
+test: filelist
+	@[ -n "$(TESTS)" ] || { echo "test: no suites registered in dv/sim.mk"; exit 1; }
+	@status=0; for file in $(TEST_FOLDERS:%=%/test_*.py); do \
+	  [ -e "$$file" ] || continue; \
+	  module=$$(echo $${file%.py} | tr / .); \
+	  case " $(foreach suite,$(SUITES),$($(suite)_MODULE)) " in *" $$module "*) ;; \
+	    *) echo "test: $$file belongs to no suite in dv/sim.mk"; status=1;; esac; \
+	done; exit $$status
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(SUITE_RUNS)
+	@$(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS)
+
+$(SUITE_RUNS): suite-%:
+	@[ -n "$($*_MODULE)" ] && [ -n "$($*_TOPLEVEL)" ] || { echo "test: suite $* lacks a module or toplevel"; exit 1; }
+	@[ -f $(subst .,/,$($*_MODULE)).py ] || { echo "test: $(subst .,/,$($*_MODULE)).py is missing"; exit 1; }
+	@mkdir -p $(SIM_DIR)/$*
+	@rm -f $(SIM_DIR)/$*/results.xml $(SIM_DIR)/$*/rc
+	@echo "test: $* on $(SIM)"
+	@$(call sim_$(SIM),$*,$(SIM_DIR)/$*)
+
+.PHONY: $(SUITE_RUNS)
+
+define summarize_results
+import sys
+from pathlib import Path
+from xml.etree import ElementTree
+
+root = Path(sys.argv[1])
+passed = failed = skipped = 0
+for suite in sys.argv[2:]:
+    folder = root / suite
+    rc_file = folder / "rc"
+    rc = rc_file.read_text().strip() if rc_file.exists() else "none"
+    results = folder / "results.xml"
+    cases = list(ElementTree.parse(results).iter("testcase")) if results.exists() else []
+    bad = []
+    good = 0
+    for case in cases:
+        if case.find("failure") is not None or case.find("error") is not None:
+            bad.append(case.get("name"))
+        elif case.find("skipped") is not None:
+            skipped += 1
+        else:
+            good += 1
+    problems = ["failed: " + ", ".join(bad)] if bad else []
+    if not results.exists():
+        problems.append("no results.xml")
+    elif not cases:
+        problems.append("no test ran")
+    if rc != "0":
+        problems.append("simulator exit code " + rc)
+    # a failed assertion names no test, so every test of the suite counts as failed
+    if problems and not bad:
+        failed += max(good, 1)
+    else:
+        passed += good
+        failed += len(bad)
+    state = "FAIL " + "; ".join(problems) if problems else "ok"
+    print(f"test: {suite:24s} {len(cases):3d} tests  {state}  ({folder / 'sim.log'})")
+print(f"test: {passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
+sys.exit(1 if failed or not passed else 0)
+endef
+export summarize_results

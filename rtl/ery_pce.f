@@ -1,0 +1,20 @@
+ery_pkg.sv
+ery_rst_sync.sv
+ery_fifo.sv
+ery_ram_sp.sv
+ery_ram_2p.sv
+ery_secded_enc.sv
+ery_secded_dec.sv
+ery_token_fifo.sv
+ery_admit.sv
+ery_root_stage.sv
+ery_node_stage.sv
+ery_leaf_stage.sv
+ery_tree.sv
+ery_merge.sv
+ery_lane.sv
+ery_cmd_fetch.sv
+ery_cmd_parse.sv
+ery_cmd_cpl.sv
+ery_regs.sv
+ery_pce_top.sv
