@@ -23,10 +23,10 @@ SLANG ?= slang
 VERILATOR_WAIVERS := rtl/ery_pce.vlt
 SLANG_WAIVERS := rtl/ery_pce.slang
 
-.PHONY: help lint elab test model synth clean filelist
+.PHONY: help lint elab test mutants model synth clean filelist
 
 help:
-	@echo "targets: lint elab test model synth clean"
+	@echo "targets: lint elab test mutants model synth clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator
@@ -68,6 +68,14 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 	  || { cat $(LINT_DIR)/slang-$*.log; exit 1; }
 
 .PHONY: $(LINT_RUNS)
+
+# mutants of the units whose own testbenches pass; each row runs on a copy of the repository
+MUTANT_SUITES := cmd_parse,leaf_stage
+
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	$(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
+	  --results $(BUILD)/mutants/results.tsv
 
 # murphi models, outside CI
 model:
