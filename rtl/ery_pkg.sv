@@ -417,7 +417,8 @@ package ery_pkg;
     ST_BAD_BATCH      = 8'h0E,
     ST_BAD_LANE       = 8'h0F,
     ST_NOT_SUPPORTED  = 8'h10,
-    ST_BUS_ERROR      = 8'h11
+    ST_BUS_ERROR      = 8'h11,
+    ST_COUNT_ERROR    = 8'h12
   } cpl_status_e;
 
   // completion record handed to the completion writer
