@@ -111,7 +111,7 @@ fetches a command that could not be given a completion. The parser validates eve
 row as a SECDED codeword (applying the error-injection field when enabled) and pushes one token into the
 token FIFO. The token FIFO has a speculative write pointer and a commit pointer, so that a batch becomes
 visible to admission whole or not at all. The completion writer writes 16-byte completions in ring order
-from a buffer of 64 entries and stops the fetch when the completion ring is full.
+from a buffer of 128 entries and stops the fetch when the completion ring is full.
 
 Memories
 --------

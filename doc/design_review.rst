@@ -40,7 +40,7 @@ First review
      - high
      - Result credits equal the exact length of the credit loop, so a stall of s cycles removes
        exactly s admission slots.
-     - ``test_backpressure``
+     - ``BackpressureTest``
    * - 4
      - A scrub read finds a correctable error on a row, a token rewrites that row, and the later scrub
        write restores the old node in one lane.

@@ -47,6 +47,9 @@ register offset is the same in both, and only the array sizes and the latency ch
    * - largest batch (tokens)
      - 64
      - 16
+   * - completion buffer entries
+     - 128
+     - 128
    * - latency LAT (cycles)
      - 45
      - 24
@@ -408,8 +411,8 @@ its handshake cycle and the credit returns in the cycle its result is accepted a
 is high in a cycle only if a credit is left after the handshake and the return of the cycle before. A
 stall of s cycles at the output therefore removes exactly s admission slots, results never queue behind
 a stall once it ends, and every key accepted after the stall keeps the fixed latency. Update tokens and
-maintenance slots need no credit and keep moving while the output is stalled, so a stalled output never
-holds back updates to either lane.
+maintenance slots need no credit and keep moving while the output is stalled. A stalled output holds
+back updates only behind a second fence or flush, which waits for the open one (see `Ordering`_).
 
 Slot scheduling
 ---------------
@@ -885,10 +888,12 @@ tokens, and an overflow write counts one. Node, rule-slot, overflow and tree-map
 chain flag. NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A batch is committed
 to both token FIFOs when its last command passes validation.
 
-If any command of a batch fails validation, the whole batch is dropped with no side effect. The failing
-command gets its own status and every other command of the batch gets BATCH_ABORTED, those after it
-without being checked. The batch ends at the first command whose chain flag is clear, even if that
-command failed. Completions of a batch are written only after its last command has been parsed.
+If any command of a batch fails validation, the whole batch is dropped with no side effect. Its tokens
+are rolled back from both token FIFOs when the failing command is parsed. The failing command gets its
+own status and every other command of the batch gets BATCH_ABORTED, those after it without being
+checked. The batch ends at the first command whose chain flag is clear, even if that command failed.
+The completions of a batch are held until its last command has been parsed or one of its commands has
+failed. Commands of the batch after the failing one complete as they are parsed.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -1033,18 +1038,26 @@ when parsed.
      - as a fence, and both lanes' counters of the flow have been read and cleared, and any export record
        of the flow already issued has received its response
 
+Completions wait in a buffer of 128 entries until every completion ahead of them has been written. The
+fetch promises each command an entry in the buffer and in the completion ring before it reads the
+command, and stops when every free entry of either is promised to a command already fetched. The buffer
+must hold more entries than the largest batch, and the configuration check enforces this. A failing
+batch keeps the completions of all its commands until the command that fails it has been parsed, and the
+longest failing batch is a largest batch and one command more. With a buffer only as large as the
+largest batch, that last command is never fetched and the command path hangs.
+
 The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
-its completions, and the fetch stops when every free completion entry is promised to a command already
-fetched. ``CPL_TAIL`` advances when a completion write receives its response. Completion writes are
-single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both halves of ``wdata`` and the
-strobes set on the half that the address selects. The block does not act on the response code of a
-completion write.
+its completions in the buffer. ``CPL_TAIL`` advances when a completion write receives its response.
+Completion writes are single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both
+halves of ``wdata`` and the strobes set on the half that the address selects. The block does not act on
+the response code of a completion write.
 
 Flow statistics and export
 --------------------------
 
 Every hit result counts one packet and the key's frame length in bytes for its flow, in the lane that
-returned it. Misses and errors count nothing. Each flow also keeps the time of its last hit, taken from a
+returned it. Misses and errors count nothing. Each lane holds its counters in two single-port banks, even
+and odd, which take alternate slots. Each flow also keeps the time of its last hit, taken from a
 32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
 
 The export sweep visits the flows in ascending order, reads and clears the flow's counters in both lanes,
@@ -1444,49 +1457,73 @@ Two tokens on one row
    Both lanes apply tokens in ring order, so the later command's data stays.
 
 One token stream in two lanes
-   Both lanes apply the same tokens in the same order, though not in the same cycle. A lane may run
-   ahead of the other by up to the token FIFO depth, and the command processor stalls while either
-   FIFO is full. A key in each lane is answered from that lane's own copy at its own stamp, so the
+   The command processor writes each token into both lanes' token FIFOs in the same cycle, and only when
+   both have space. Both lanes apply the same tokens in the same order, though not in the same cycle. A
+   lane may run ahead of the other by up to the token FIFO depth, and the command processor stalls while
+   either FIFO is full. A key in each lane is answered from that lane's own copy at its own stamp, so the
    drift never shows in a result.
 
 Batch
-   No key of either lane lies between two tokens of one batch, and a batch enters each lane whole or not
-   at all. An overflow write is one token, so no key ever sees half an entry.
+   A lane admits only committed tokens. A commit makes every token of the batch visible in both FIFOs in
+   the same cycle, and a rollback removes only uncommitted tokens, so a rollback needs no handshake with
+   either lane whatever their drift. A lane admits the tokens of a batch in consecutive slots, with no
+   key, maintenance slot or bubble between them. No key of either lane therefore lies between two tokens
+   of one batch, and a batch enters each lane whole or not at all. An overflow write is one token, so no
+   key ever sees half an entry. A token FIFO as deep as the largest batch is enough for progress, and
+   the configured FIFOs are deeper for throughput.
 
 Tree-map write
    The live mask changes where the token passes the merger stage, so keys ahead of it use the old mask
    and keys behind it the new one, consistently with their stamps.
 
-Fence
-   A fence issued while an output is stalled waits for the stall, because it completes only after the
-   results ahead of it have been accepted (see `Completions`_). Once it has completed, no result of a
-   key admitted before it is still to come in either lane, and the host may reuse any row or flow index
-   that the commands before it freed.
+Fence and flush against results
+   When a fence or flush token leaves a lane, the lane records how many results its result buffer holds
+   and releases the token once that many results have been accepted at its output, at once if there are
+   none. A fence is done in a lane when it is released there. A flush is done in a lane when it is
+   released and its counter read is back, in either order. Either completes when it is done in both
+   lanes (see `Completions`_). A fence issued while an output is stalled therefore waits for the stall.
+   Once it has completed, no result of a key admitted before it is still to come in either lane, and the
+   host may reuse any row or flow index that the commands before it freed.
+
+Two fences or flushes
+   At most one fence or flush is open at a time, from the cycle its token is written to the token FIFOs
+   until it completes. The command processor holds a later FENCE or FLUSH, and every command behind it,
+   until the open one completes, so no token of them enters either lane before then. Whether a FENCE or
+   FLUSH that fails validation is held in the same way is free, because its completion waits for the
+   open one in any case.
 
 Read-back
    A read returns the named lane's row as it stands at the read token's position in that lane, after
    every earlier token and before every later one, whatever the other lane is doing.
 
 Scrub write against a token
-   If a writing token aimed at the scrubbed row index is admitted between a scrub read and its scrub
-   write, the correction is dropped and the row is scrubbed again on a later pass, so the token's data
-   always stays. A scrub write otherwise lands in slot order like a token.
+   A lane cancels a correction when it admits a writing token aimed at the scrubbed row index, in any
+   table of the lane, from the admission of the scrub read up to the admission of the scrub write. The
+   correction is then dropped without a scrub write slot, and the row is scrubbed again on a later pass
+   if it is still in error, so the token's data always stays. A scrub read admitted behind a token that
+   rewrote its row reads the token's codeword, so an error that the token overwrote is neither logged nor
+   corrected. Each lane has one scrub outstanding, from the
+   admission of its scrub read until its scrub write has left the lane. A scrub write otherwise lands in
+   slot order like a token.
 
 Hit, sweep clear and flush on one counter
-   Hits, sweep clears and flush clears of one flow in one lane pass through one read-modify-write
-   pipeline in slot order, with forwarding. No increment is lost or counted twice. Every hit is either
+   Hits, sweep clears and flush clears of one flow in one counter bank pass through one
+   read-modify-write pipeline in slot order. Forwarding covers every write of the flow still in flight
+   when a later operation reads, and a clear takes the forwarded value as a hit does. No increment is
+   lost or counted twice, even with hits on one flow in every cycle of both lanes. Every hit is either
    in the counters or in exactly one export record or flush completion.
 
 Flush in a lane
-   A flush reads and clears the flow's counters as it leaves each lane, at the same time as it waits for
-   the results ahead of it. Hits by keys ahead of it in the lane therefore go to the flush, and hits by
-   keys behind it count towards the next use of the index.
+   A flush reads and clears the flow's counters in both banks of a lane as it leaves that lane. Hits by
+   keys ahead of it in the lane therefore go to the flush, and hits by keys behind it count towards the
+   next use of the index.
 
 Export against flush
-   While a flush of a flow is open, the sweep skips that flow. Deltas the sweep already holds for it are
-   added to the flush and their record is cancelled, and a record whose write was already issued delays
-   the flush completion until its response. No export record with counts from before a flush is written
-   after that flush's completion.
+   While a flush of a flow is open, the sweep skips that flow. Deltas the sweep already holds for it,
+   including those of a record it is still gathering from the flow's banks, are added to the flush and
+   their record is cancelled, and the sweep reads none of the flow's remaining banks in that pass. A
+   record whose write was already issued delays the flush completion until its response. No export
+   record with counts from before a flush is written after that flush's completion.
 
 Completions
    Completions are written in ring order, always. A fence, read or flush holds back the completions
@@ -1510,90 +1547,220 @@ Writes on the AXI4 master
 Protocol models
 ---------------
 
-Two Murphi models in ``dv/murphi`` check the token and statistics protocols at the smallest sizes at
-which requests collide. ``make model`` runs them outside CI, and both finish with no error well inside
-the five-minute limit.
-
-The token model (``token_protocol.m``) has two lanes, two rows, token FIFOs of three entries, a largest
-batch of two, result buffers of two, a completion buffer of three, and four commands and two keys per
-lane in each run, with at most one fence and one flush open at a time. It covers single writes, batches
-that commit or roll back, fences, flow flushes, one single-bit upset per run and the scrub read and
-write that correct it. Each lane admits one slot per step in any interleaving, which covers every drift
-between the lanes up to the FIFO depth. It checks that each lane applies every committed token exactly
-once and in order, that both lanes apply the same tokens, that no rolled-back token is applied, that no
-key lies between the tokens of a batch, that a fence or flush completes only after both lanes have
-applied it with no earlier key left in a lane and every earlier result accepted, that completions leave
-in ring order without overflowing their buffer, that a scrub write never overwrites a token's data, and
-that every run drains without deadlock. It leaves out row contents, key values and lookup results, the
-validation rules, the slot scheduler and its credits, the overflow mask side FIFO, reads and tree-map
-writes, and the counters, whose read by a flush is one step.
-
-The statistics model (``stats_rmw.m``) follows one bank for two flows cycle by cycle through a
-three-stage read-modify-write pipeline, reading in even phases, writing in odd phases and forwarding
-recent writes. Hits, sweep clears and flush clears meet in any order the phases allow, and the sweep can
-hold a delta and then issue its record write. It checks that every increment is counted exactly once
-(in the bank, in flight, held by the sweep or exported), that the bank holds the live count once a
-flow's operations retire, that a flush returns every count not yet exported, and that a bank is never
-read and written in one cycle. It leaves out the second bank and the second lane, which work the same
-way on their own, bytes and last-hit time, which ride with packets, ECC and poison, the export ring
-space, and the admission gap requests.
-
-To write the models the following had to be decided, and each decision is part of this specification:
-
-* a failing batch is one that chains one command past the largest batch, the case that holds the most
-  tokens and completions before the rollback, so the block must hold the completions of a largest batch
-  plus one,
-* a correction is cancelled by any writing token aimed at the scrubbed row from the scrub read's
-  admission to the scrub write's admission,
-* a fence or flush counts the results ahead of it as it leaves each lane and is released when that many
-  have been accepted,
-* a flush reads and clears the lane's counters as it leaves the lane, and is done in that lane when the
-  read is back and it has been released,
-* forwarding covers every counter write still in flight, and clears take forwarded values as hits do,
-* a flush takes over a delta the sweep holds for its flow and waits for a record whose write was
-  already issued.
-
-With one of these rules removed, the models produce the counterexamples below. Each is kept as a planned
-directed test.
+The token protocol and the statistics pipeline are each checked by a Murphi model in ``dv/murphi``, at
+the smallest sizes at which requests collide. ``make model`` runs both outside CI and fails on any error,
+broken invariant or deadlock. Both pass at the sizes below, and no larger size was checked. The token
+model ran on eight threads of a shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 30 34
+   :widths: 20 50 15 15
 
-   * - Rule removed
-     - Counterexample
+   * - Model
+     - Sizes
+     - States
+     - Verifier time
+   * - ``token_protocol.m``
+     - 2 lanes, 2 rows, token FIFOs of 3, largest batch 2, result buffers of 2, completion buffer of 3,
+       4 commands and 2 keys per lane in each run, 1 single-bit upset
+     - 11,045,810
+     - 142 s
+   * - ``stats_rmw.m``
+     - 1 counter bank, 2 flows, write 3 cycles after the read, 3 hits per run
+     - 4,991
+     - under 1 s
+
+Token model
+~~~~~~~~~~~
+
+The model contains the command processor with single writes, batches that commit or roll back, fences,
+flow flushes and completions in ring order from a bounded buffer. The two token FIFOs are written in one
+step and show only committed entries, and the two lanes step independently, so every drift that the
+FIFOs allow occurs. Each lane has a one-slot pipeline (table access, then exit), a result buffer with
+result credits, an output that can stall in any step, the release of fence and flush exits, the flush's
+counter read, and a scrubber over a two-row table. A run is finite and starts over once everything has
+drained, so a state that can never drain is reported as a deadlock. Every receiver treats a message that
+its state does not expect as an error.
+
+The model checks that:
+
+* each lane applies exactly the tokens the processor wrote, in order, with no gap or repeat, so both
+  lanes apply the same tokens in the same order,
+* a lane applies only committed tokens, and every committed token has been applied in both lanes when
+  a run ends,
+* a lane with an open batch always has the next token of that batch committed,
+* no key reaches the table between two tokens of a batch,
+* a scrub write never lands on a row that a token rewrote after the scrub read,
+* a fence or flush completes only when every earlier token has been applied in both lanes, no earlier
+  key is left in a lane and every earlier result has been accepted at its output, judged from marks on
+  the keys and not from the merger's count,
+* no FIFO, result buffer or completion buffer overflows, and no state deadlocks.
+
+It leaves out read tokens and their return buffer, overflow writes and the mask side FIFO, tree-map
+writes, the token credits and the one-in-N share (a lane may admit a token in any step), maintenance
+priority, key contents and answers, the SECDED code (a row is only marked as in error), the scrubber's
+walk, completion ring wrap and the host's consumer index (the host takes completions at any time,
+including not for a while), and reset. The model lets one fence and one flush be open together. The
+block keeps at most one of either open, which lies within what the model explores.
+
+Statistics model
+~~~~~~~~~~~~~~~~
+
+The model follows one single-port counter bank and two flows cycle by cycle. The bank reads in even
+cycles and writes in odd cycles. An operation reads in cycle t, corrects the row at t+1, adds at t+2 and
+writes at t+3, and at the add it takes the value from a forwarding register instead of the read data
+when the register holds the previous cycle's write of the same flow. Each read phase carries a hit or a
+flush clear from the lane's slot, or the export sweep's read-and-clear when the slot leaves the bank
+idle. The sweep holds a nonzero delta while the export ring is full, then issues its record write and
+counts the delta as exported at the write response. A flush takes over a record the sweep holds for its
+flow, waits for a record write already issued, and completes, after which the flow index is used again.
+
+The model checks that every hit sees the count it must see, that every clear takes exactly the count it
+must take, and that the bank holds the right count of each flow when nothing is in flight. In every
+state and for each use of a flow index, the hits equal the count in the bank and in flight, plus the
+counts carried by clears in flight, the sweep's held record, the exported records and a completed flush.
+A record of an old use that reaches the ring after its flush has completed breaks this sum. The model
+also checks that the bank is never read in a write phase, written in a read phase, or read and written
+in one cycle.
+
+It leaves out the lane's second bank, the other lane's banks, the sweep's sum over the four banks,
+bytes and last-hit time (which ride with packets), ECC errors and the poison bit, counter wrap, the
+sweep's gap requests and admission, and the export ring's AXI4 writes beyond their issue and response.
+It assumes that the host has deleted the flow's rules before the flush, so no key hits the flow while
+the flush is open.
+
+Two rules came up while the statistics model was written and lie outside it. A flush must clear both
+banks of its lane, and it must take over the deltas of a record that the sweep is still gathering from
+the flow's banks (see `Ordering`_). Only planned tests cover them.
+
+Rules settled by the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The models could only be written once the following had been decided. Each decision is a rule of this
+specification and is stated in full in the section named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 66 34
+
+   * - Rule
+     - Section
+   * - a token is written into both token FIFOs in one cycle, and only when both have space
+     - Ordering, One token stream in two lanes
+   * - a commit shows a whole batch in both FIFOs at once, and a rollback removes only uncommitted tokens
+     - Ordering, Batch
+   * - a batch enters a lane in consecutive slots with nothing between its tokens
+     - Ordering, Batch
+   * - a token FIFO as deep as the largest batch is enough for progress
+     - Ordering, Batch
+   * - a failing batch is rolled back when its failing command is parsed, and its other commands complete
+       with BATCH_ABORTED
+     - Batches
+   * - the completion buffer holds more entries than the largest batch
+     - Completions
+   * - a write completes when its token, or its batch, is committed to both FIFOs, and completions are
+       written in ring order
+     - Completions
+   * - a fence or flush is released in a lane once the results ahead of it have been accepted, and a
+       flush also waits for its counter read
+     - Ordering, Fence and flush against results
+   * - at most one fence or flush is open at a time
+     - Ordering, Two fences or flushes
+   * - a correction is cancelled by a write to its row index from the scrub read's admission to the
+       scrub write's admission
+     - Ordering, Scrub write against a token
+   * - a scrub read behind a write to its row finds nothing, and each lane has one scrub outstanding
+     - Ordering, Scrub write against a token
+   * - forwarding covers every counter write in flight, for clears as for hits
+     - Ordering, Hit, sweep clear and flush on one counter
+   * - the sweep writes no record for a zero delta and counts a record as exported at its write response
+     - Flow statistics and export
+   * - a flush takes over the deltas the sweep holds for its flow and waits for a record write already
+       issued, and the sweep skips the flow meanwhile
+     - Ordering, Export against flush
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each run below is a shipped model with one rule removed or weakened. Every counterexample is kept as a
+planned directed test, which the test plan describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 42 22
+
+   * - Run
+     - Change
+     - Shortest trace found
      - Planned test
-   * - scrub cancel, or its window cut to the read or to the wait for the write
-     - a scrub write overwrites a token's data
-     - single-bit error planted, a token to the same row while the scrub read is in flight and again
-       while the correction waits, read-back of both lanes
-   * - fence or flush waiting for the results ahead
-     - completion before an earlier result is accepted
-     - fence and flush while both outputs are stalled with a hit in each result buffer
-   * - token FIFO deeper than the largest batch
-     - deadlock
-     - batch of exactly the largest size, and one token longer, in the reduced configuration
-   * - completion buffer for a whole failing batch
-     - deadlock
-     - batch one command past the largest batch with the completion ring nearly full
-   * - keys held off while a batch enters
-     - key between the tokens of a batch
-     - leaf split written as a batch while keys take the old path in every cycle
-   * - commit at the last command of a batch only
-     - a lane admits part of a batch
-     - batch whose last command fails, keys checked at every stamp
-   * - forwarding of every write in flight
-     - increment lost
-     - both lanes hitting one flow in every cycle, counts checked
-   * - clear taking the forwarded value
-     - clear returns a wrong count
-     - hits on one flow in the cycles around its sweep clear
-   * - flush taking over the sweep's held delta
-     - flush misses counts
-     - flush of a flow whose record waits on a full export ring
-   * - flush waiting for an issued record write
-     - flush misses counts
-     - flush of a flow whose record write has been issued and is held without a response
+   * - c2, m4
+     - completion buffer of 2, as large as the largest batch
+     - deadlock, because a failing batch writes both its tokens and fills the buffer, and the command
+       that fails the batch is never fetched
+     - ``BatchTooLongTest``
+   * - m3b
+     - token FIFO of 1, shallower than the largest batch
+     - deadlock, because the first token of a batch fills the FIFO and the second never fits
+     - ``LargestBatchesTest``
+   * - m1
+     - no scrub cancel
+     - upset in row R, scrub read of R, token to R admitted, and the scrub write overwrites the token's
+       data
+     - ``ScrubDuringReadTest``, ``ScrubOtherRowTest``
+   * - m7
+     - cancel only after the scrub read has returned
+     - token to R admitted while the scrub read of R is in flight, then the same overwrite
+     - ``ScrubDuringReadTest``
+   * - m9
+     - cancel only while the scrub read is in flight
+     - token to R admitted after the scrub read of R has returned, then the same overwrite
+     - ``ScrubBeforeWriteTest``
+   * - m2
+     - fence and flush released as they leave the lane
+     - a key and a fence behind it, and the fence completes while the key's result is still in a
+       stalled output
+     - ``FenceStallTest``
+   * - m10
+     - flush alone released as it leaves the lane
+     - the same with a flush, after both counter reads have returned
+     - ``FlushStallTest``
+   * - m5
+     - keys admitted between the tokens of a batch
+     - key between the tokens of a batch: batch committed, first token admitted, key admitted
+     - ``LeafSplitTest``
+   * - m6
+     - first token of a batch committed on its own
+     - a lane admits the first token while the second is uncommitted
+     - ``BatchAbortTest``
+   * - n1
+     - no forwarding
+     - hits on one flow in read phases 0, 2 and 4 lose an increment
+     - ``CounterForwardTest``
+   * - n4
+     - forwarding for hits only
+     - hits on F1 and F0 and a flush of F0 in consecutive read phases, and the clear misses the hit in
+       flight
+     - ``SweepHitTest``, ``FlushHitTest``
+   * - n2
+     - write at t+5 with one forwarding register
+     - hit on A, operation on B and hit on A in consecutive read phases lose an increment
+     - ``CounterForwardDeepTest``
+   * - n3
+     - flush does not take over the sweep's held record
+     - hit on F, the sweep clears F while the ring is full, and the flush of F completes without the
+       held delta
+     - ``FlushHeldRecordTest``
+   * - n5
+     - flush does not wait for an issued record write
+     - hit on F, the sweep clears F and issues its record, and the flush of F completes before the
+       write response
+     - ``FlushIssuedRecordTest``
+
+Four other runs pass: a token FIFO as deep as the largest batch (7.0 million states), a statistics
+pipeline that writes at t+5 and forwards the writes of the last three cycles, youngest first (30,657
+states), a sweep that does not skip a flow under flush (6,169 states, because one bank does not need the
+skip), and four hits per run (14,071 states). The skip stays in the design because the sweep reads a
+flow's four banks in different cycles.
 
 Features absent from this build
 -------------------------------

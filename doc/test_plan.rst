@@ -1,0 +1,435 @@
+Test plan
+=========
+
+The block is verified in simulation at two levels with cocotb and pyuvm. The top-level testbench drives
+``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
+register master, and a host memory that holds the rings, answers the command fetches after a set
+latency and checks every AXI4 burst. Unit testbenches drive the command parser and the leaf stage
+directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
+written from the interface specification. The tree builder in ``dv/builder``
+turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule
+sets and keys inside, beside and outside their rules.
+
+Every top-level test checks each result as it arrives. Results must come in key order with the key's
+tag, with a stamp that never falls and never exceeds the tokens rung in before the key, with exactly
+LAT cycles of latency when no output stall fell in the key's flight and never less otherwise, and with
+the status, cause and flow index that the model gives for the key at its stamp. Completions must come in ring order
+with the command id, opcode and status that the model gives. Monitors on every port check the
+handshakes, the bursts and that no valid or ready is high in reset. Each test ends with a probe key,
+whose stamp must equal the number of committed tokens, and checks that lane 1, absent from this build,
+has accepted no key and returned no result.
+
+Suites
+------
+
+``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
+given).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suite
+     - Top level
+     - Size
+     - Tests
+   * - ``top``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_top.py``
+   * - ``top_full``
+     - ``ery_pce_top``
+     - full
+     - ``dv/tests/test_top_full.py``
+   * - ``cmd_parse``
+     - ``ery_cmd_parse_tb``
+     - reduced
+     - ``dv/unit/test_cmd_parse.py``
+   * - ``leaf_stage``
+     - ``ery_leaf_stage_tb``
+     - reduced
+     - ``dv/unit/test_leaf_stage.py``
+
+Existing tests
+--------------
+
+The unit testbench of the parser plays the token FIFO and the completion writer. The unit testbench of
+the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 19 30 26 16
+
+   * - Suite
+     - Test
+     - Checks
+     - Stimulus
+     - Expected values
+   * - ``top``
+     - ``RegisterResetTest``
+     - reset value of every register, TOKEN_SHARE keeping only values from 2 to 255
+     - reads after reset, TOKEN_SHARE writes of 5, 1, 0, 255, 2 and 8
+     - register map of the model
+   * - ``top``
+     - ``Table1Test``
+     - the ten-rule, two-field example, with all ten flows hit and some keys missed
+     - the example built with bin size 2 and depth 2, its keys twice
+     - model
+   * - ``top``
+     - ``RandomAclTest``
+     - answers for an ACL-like rule set built for 320 rules
+     - keys at 0.8 per cycle, 75 % near the rules, output ready 95 % of cycles
+     - model
+   * - ``top``
+     - ``RandomFirewallTest``
+     - the same for a firewall-like set
+     - keys in every cycle of bursts 300 cycles on and 100 off on average
+     - model
+   * - ``top``
+     - ``RandomIpChainTest``
+     - the same for an IP-chain-like set
+     - as for the ACL set
+     - model
+   * - ``top``
+     - ``UpdatesUnderTrafficTest``
+     - inserts, leaf splits, deletes and flow rewrites in service, each kind at least once, over 4,000
+       keys
+     - half of a firewall set installed, then 320 updates from the builder while a key enters in every
+       cycle, 40 % of the keys near the rules just changed
+     - model, at each key's stamp
+   * - ``top``
+     - ``ValidationTest``
+     - status of every malformed case and no side effect, CMD_COUNT, CMD_ERRORS, IRQ_STATUS and ``irq``
+     - malformed commands aimed at an installed rule, with NOPs between, keys in every cycle
+     - validator of the model
+   * - ``top``
+     - ``NotSupportedTest``
+     - NOT_SUPPORTED for the opcodes and the chain flag that this build lacks, ahead of RESERVED
+     - MAP_WR, FENCE, READ, FLUSH, chained NOP and writes, a FENCE with a reserved bit set
+     - validator of the model
+   * - ``top``
+     - ``NotSupportedOverflowTest``
+     - two NOT_SUPPORTED completions for the two entries of an overflow write
+     - NOP, OVF_WR, OVF_MASK, NOP
+     - model
+   * - ``top``
+     - ``BackpressureTest``
+     - fixed latency after output stalls, admission resuming at once, tokens entering during a stall
+     - stalls of 1, 7 and 200 cycles under keys in every cycle, 12 writes during each 200-cycle stall
+     - LAT, model
+   * - ``top``
+     - ``MidTrafficResetTest``
+     - reset in mid-traffic, a register access, doorbell and key in the first cycle after the release,
+       no key or fetch before ``init_done``, registers back at their reset values
+     - 400 writes submitted and keys in every cycle, reset for 12 cycles, STATUS polled after the
+       release
+     - register map of the model, model
+   * - ``top``
+     - ``SaturatedUpdatesTest``
+     - at least seven keys in eight cycles with updates saturated, measured
+     - keys in every cycle and 60 writes kept outstanding, over 8,000 cycles
+     - the specification's target
+   * - ``top``
+     - ``WriteRateTest``
+     - at least one table write every 5.75 cycles and no key dropped, measured
+     - keys at 297.6 Mpps, a 256-entry command ring kept full, 256 cycles of host read latency
+     - the specification's target
+   * - ``top_full``
+     - ``FullSizeLatencyTest``
+     - LATENCY, CONFIG0 and CONFIG1 at full size, every key at exactly LAT, LAT at most 48
+     - the ten-rule example at full size
+     - configuration, model, the specification's limit
+   * - ``cmd_parse``
+     - ``validation_rules_in_order``
+     - every validation case in the order of the status table, with injection off and on, and overflow
+       write pairs
+     - the model's list of validation cases
+     - model
+   * - ``cmd_parse``
+     - ``entry_order_and_bus_errors``
+     - outcomes that depend on the entry before, and entries fetched with an error response
+     - the model's sequence cases, then 400 random entries, 15 % of them with a bus error
+     - model
+   * - ``cmd_parse``
+     - ``builder_streams``
+     - every command of whole builder streams accepted, every token exact
+     - the ten-rule example and ACL and IP-chain builds
+     - model
+   * - ``cmd_parse``
+     - ``malformed_commands``
+     - status and token of corrupted commands under backpressure, at least ten different statuses
+     - 3,000 random writes, 60 % with one to three flipped bits, random FIFO space and completion ready
+     - model
+   * - ``cmd_parse``
+     - ``injection_positions``
+     - flips at both ends of the node and rule codewords, one or two positions, equal positions
+       cancelling
+     - writes with chosen positions and injection enabled
+     - SECDED encoder of the model
+   * - ``cmd_parse``
+     - ``stalls_on_tokens_and_completions``
+     - nothing lost, duplicated or reordered through long stalls
+     - FIFO space or completion ready in 5 % or 10 % of cycles
+     - model
+   * - ``cmd_parse``
+     - ``reset_in_traffic``
+     - no push, commit or completion in reset, nothing from before the reset afterwards
+     - reset in a stream under 50 % backpressure, then a fresh stream
+     - model
+   * - ``leaf_stage``
+     - ``latency_and_single_hit``
+     - a written rule hit by the next key on its row exactly four cycles after it enters, and only then
+     - one write and one key
+     - the written rule
+   * - ``leaf_stage``
+     - ``prefix_match_per_field``
+     - each field at lengths 0, 1, half, width less one and width, the last prefix bit deciding and lower
+       bits never
+     - keys inside each rule and with one bit changed at and below the prefix
+     - leaf function of the model
+   * - ``leaf_stage``
+     - ``eight_slots_and_valid_bits``
+     - eight rules in one row hitting each on its own, cleared slots never hitting, two flows in one row
+       conflicting, one flow in two slots hitting
+     - writes and keys on one row
+     - leaf function of the model
+   * - ``leaf_stage``
+     - ``writes_against_reads_back_to_back``
+     - a key right behind a write to its row seeing it, a key right ahead never seeing it
+     - 300 write and key patterns on two rows, with writes to other trees and node writes between
+     - leaf function of the model
+   * - ``leaf_stage``
+     - ``random_stream_with_errors``
+     - hits, misses, conflicts and ECC errors, at least 20 of each
+     - 4,000 random keys, writes, clears, init slots and codewords with one or two flipped bits on four
+       hot rows
+     - leaf function and SECDED decoder of the model
+   * - ``leaf_stage``
+     - ``reset_in_traffic``
+     - init and a fresh stream after a reset behaving as from the start
+     - reset in the middle of a stream
+     - leaf function of the model
+
+Planned tests
+-------------
+
+Each row of the design review that has no covering test, each counterexample of the protocol models and
+each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
+by ``BackpressureTest``. The rules that decide each outcome are stated in the interface specification,
+mostly under Ordering and Completions. A test that waits for nothing can be written for this build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 15 46 20
+
+   * - Test
+     - Source
+     - Stimulus and check
+     - Waits for
+   * - ``OverflowWriteTest``
+     - review row 1
+     - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
+       saturated. Every key of both lanes is answered as the model answers at its stamp.
+     - overflow table, lane 1, batches
+   * - ``LargestBatchesTest``
+     - review row 2, run m3b
+     - back-to-back batches of exactly the largest size while lane 1 takes a key in every cycle. Each
+       batch is applied whole in both lanes in ring order, and the command processor stalls but never
+       hangs.
+     - batches, lane 1
+   * - ``BatchTooLongTest``
+     - review row 2, runs c2 and m4
+     - 64 chained writes and a 65th that ends the chain (16 and a 17th at the reduced size), alone and
+       behind a FENCE that waits on a stalled output. The 65th gets BATCH_TOO_LONG and the 64 get
+       BATCH_ABORTED in ring order, no token reaches either lane (LANE_TOKENS and read-back unchanged),
+       and the next command completes OK. Run in both top-level suites.
+     - batches (fence for the second form)
+   * - ``ScrubDuringReadTest``
+     - review row 4, runs m1 and m7
+     - single-bit error planted in row R, then a write to R admitted while the scrub read of R is in
+       flight. Read-back of R in both lanes gives the token's codeword, the error is logged once, and no
+       later scrub changes R.
+     - scrubber, error log, read, lane 1
+   * - ``ScrubBeforeWriteTest``
+     - review row 4, run m9
+     - as above, with the write admitted after the scrub read has returned and before the scrub write
+       is admitted, which keys and tokens in every slot hold off
+     - scrubber, error log, read, lane 1
+   * - ``ScrubOtherRowTest``
+     - run m1
+     - as above, with the write aimed at another row index. The correction is applied (ECC_CORRECTED
+       counts one) and the other row holds the token's data.
+     - scrubber, read
+   * - ``CounterPoisonTest``
+     - review row 5
+     - double-bit error planted in a counter row, then hits. The flow's next export record has the error
+       bit and the counts since, and ECC_UNCORRECTED counts the event.
+     - statistics, export, error log
+   * - ``HotRowErrorTest``
+     - review row 6
+     - a lasting double error on a leaf row that keys read in every cycle, and a single error at the
+       same row index in another RAM. The log holds one entry for the hot row with its repeat count, and
+       the single error is corrected.
+     - scrubber, error log
+   * - ``StampWrapTest``
+     - review row 7
+     - more than 65,536 tokens admitted during one output stall, then keys. Every stamp counts all the
+       tokens before its key.
+     - nothing (tree-map write for the swap of the review case)
+   * - ``FlowReuseTest``
+     - review row 8
+     - hits on a flow, its delete, FLUSH, a new rule under the same index and more hits. The flush
+       completion and the export records of each use of the index carry the model's counts.
+     - flush, statistics, export
+   * - ``MaintenanceProgressTest``
+     - review row 9
+     - hits in every cycle, a full command ring and a planted single-bit error. Export records keep
+       arriving and the error is corrected.
+     - scrubber, statistics, export
+   * - ``CommandRateTest``
+     - review row 10
+     - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
+       writes only, at least one write every 5.75 cycles
+     - lane 1, overflow table
+   * - ``FenceStallTest``
+     - review row 11, run m2, corner case
+     - both outputs stalled with a hit on a flow in each result buffer, then a delete of its rule and a
+       FENCE. No completion comes before each lane has accepted every result of a key admitted ahead of
+       the fence. Repeated with one output stalled.
+     - fence, lane 1
+   * - ``FlushHeldRecordTest``
+     - review row 12, run n3
+     - hits on F, the export ring held full, the sweep's read of F, then FLUSH of F. The flush completion
+       includes the held deltas, and once the ring is freed no record of F's old use appears.
+     - flush, statistics, export
+   * - ``OverflowBatchTest``
+     - review row 13
+     - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
+     - overflow table, batches
+   * - ``OverflowEccTest``
+     - review row 14
+     - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
+       the entry is bad, and the single error is corrected by the scrubber.
+     - overflow table, scrubber
+   * - ``SweepProgressTest``
+     - review row 15
+     - hits in every cycle of both lanes and an empty command ring. Export records keep arriving for
+       every flow hit.
+     - statistics, export, lane 1
+   * - ``FlushStallTest``
+     - run m10
+     - as ``FenceStallTest`` with a FLUSH of the flow. The completion comes only after those results
+       have been accepted and counts every hit among them.
+     - flush, statistics, lane 1
+   * - ``FencePairTest``
+     - ordering rule for two fences or flushes
+     - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
+       stalled. Completions come in ring order, each after its own results, and no token of the second
+       or of a later write is admitted before the first completes.
+     - fence, flush
+   * - ``LeafSplitTest``
+     - run m5, corner case
+     - a leaf split written as a batch while a key on the old path enters in every cycle. Every answer
+       matches the model at its stamp, and no stamp lies strictly inside the batch.
+     - batches (``UpdatesUnderTrafficTest`` writes splits without a batch)
+   * - ``BatchAbortTest``
+     - run m6
+     - a batch whose last command is malformed, under a key in every cycle. No token of the batch
+       reaches either lane, and every key is answered at its stamp.
+     - batches
+   * - ``CounterForwardTest``
+     - run n1
+     - N keys hitting one flow in every cycle of one lane. The export records and the flush completion
+       add up to N packets and the sum of the frame lengths.
+     - statistics, export, flush
+   * - ``SweepHitTest``
+     - run n4, corner case
+     - both lanes hitting one flow in the cycles around the sweep's read-and-clear of its counter.
+       Export deltas and later counts add up to the hits, with none counted twice.
+     - lane 1, statistics, export
+   * - ``FlushHitTest``
+     - run n4
+     - hits on F in the read phases just before its FLUSH, all of them in the flush completion
+     - flush, statistics
+   * - ``CounterForwardDeepTest``
+     - run n2
+     - hits on A, B and A in consecutive read phases of one bank, A counting two
+     - statistics
+   * - ``FlushIssuedRecordTest``
+     - run n5
+     - as ``FlushHeldRecordTest``, with ring space just before the flush and the record's write response
+       delayed. The flush completes after that response, and record and flush sum add up to the hits.
+     - flush, export
+   * - ``FlushPartialSweepTest``
+     - found with the statistics model
+     - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
+       deltas, and no record of F's old use reaches the ring.
+     - flush, export
+   * - ``TreeMoveTest``
+     - corner case
+     - a rule moved between two live trees, inserted into the second and then deleted from the first,
+       while keys for it enter in every cycle. Every key hits with the one flow index, also while both
+       copies are in place. A copy with another index gives error with cause 2.
+     - nothing
+   * - ``LeafEccTest``
+     - corner case
+     - double-bit error injected into a leaf row that keys take. Each such key returns error with cause 1
+       and no flow index, keys on other paths are unaffected, the same error in the spare tree is
+       ignored, and a rewrite of the row clears it. Repeated with a single-bit error.
+     - nothing (``random_stream_with_errors`` covers the leaf stage alone)
+
+Cover points
+------------
+
+The top-level testbench samples these points with cocotb-coverage and writes them to a YAML file at the
+end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` names).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Cover point
+     - Bins
+     - Sampled at
+   * - ``top.result.status``
+     - 0 miss, 1 hit, 2 error
+     - every result
+   * - ``top.result.cause``
+     - 0, 1 and 2
+     - every result
+   * - ``top.result.latency_checked``
+     - true when no output stall fell in the key's flight, false otherwise
+     - every result
+   * - ``top.command.opcode``
+     - 0x00 to 0x08, and other
+     - every completion
+   * - ``top.command.status``
+     - 0x00 to 0x10
+     - every completion
+   * - ``top.output.stall``
+     - 1, 7 and 200 cycles, and other
+     - every output stall a test sets
+   * - ``top.reset.phase``
+     - idle, traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
+     - every reset a test applies, and the accesses in the first cycle after it
+
+The status bins of BAD_SLOT (0x06) and BAD_LANE (0x0F) cannot be filled with eight slots and two lanes,
+and those of BATCH_TOO_LONG, BATCH_ABORTED and BAD_BATCH wait for batches. BUS_ERROR (0x11) and cause 3
+have no bin yet.
+
+Mutation testing
+----------------
+
+The mutation table is ``dv/mutants/mutants.tsv``. It holds 30 one-line RTL faults (M01 to M30), half in
+control logic, each with its file, line, old text, new text and the suite that must catch it.
+``dv/mutants/draw.py`` draws the lines and picks each fault from a fixed list of operators, and later
+draws only add rows. ``python3 -m dv.mutants.run`` applies each fault to its own copy of the repository
+and runs that suite. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and
+``dv/mutants/waivers.tsv`` gives the reason for each surviving fault that is waived, at most two.
+
+Models and proofs
+-----------------
+
+The Murphi models of the token protocol and the statistics pipeline, and what they leave out, are
+described in the interface specification under Protocol models. ``make model`` runs them. Formal proofs
+of batch atomicity at two trees and depth three and of the counter invariant are planned and wait for
+batches and the flow counters.
