@@ -1,0 +1,212 @@
+import os
+
+import cocotb
+from pyuvm import uvm_analysis_port, uvm_env, uvm_subscriber, uvm_test
+
+from dv.model import regs as regmap
+from dv.model.config import config_of
+from dv.model.formats import Key
+
+from . import coverage_points
+from .axil import RegMaster
+from .bench import Bench, LevelMonitor, ResetHook, TestbenchError
+from .host_mem import HostMemory
+from .oracle import HostModel
+from .ring import RingDriver
+from .scoreboard import Scoreboard, TokenLedger
+from .stream import KeySource, ResultMonitor
+
+INIT_SLACK = 256
+
+
+def top_size(dut):
+    if "ERY_SIZE" in os.environ:
+        return int(os.environ["ERY_SIZE"])
+    try:
+        return int(dut.SIZE.value)
+    except (AttributeError, ValueError) as error:
+        raise TestbenchError("the top's SIZE is not visible, set ERY_SIZE") from error
+
+
+class CoverageCollector(uvm_subscriber):
+    def write(self, item):
+        kind, payload = item
+        if kind == "result":
+            coverage_points.sample_result(*payload)
+        elif kind == "command":
+            coverage_points.sample_command(*payload)
+        elif kind == "stall":
+            coverage_points.sample_stall(payload)
+        elif kind == "reset":
+            coverage_points.sample_reset(payload)
+
+
+class EryEnv(uvm_env):
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.size = top_size(self.dut)
+        self.cfg = config_of(self.size)
+        self.latency = self.cfg.latency
+        self.seed = cocotb.RANDOM_SEED
+        self.bench = Bench(self.dut)
+        self.ledger = TokenLedger()
+        self.host = HostModel(self.cfg)
+        self.bench.add(ResetHook(self.bench, self.on_block_reset))
+        self.regs = self.bench.add(RegMaster(self.bench))
+        self.mem = self.bench.add(HostMemory(self.bench, seed=self.seed + 11))
+        self.ring = self.bench.add(RingDriver(self.bench, self.regs, self.mem, self.ledger, self.host))
+        self.sources = []
+        self.monitors = []
+        self.scoreboards = []
+        for lane in range(2):
+            monitor = ResultMonitor(self.bench, lane)
+            board = Scoreboard(self.bench, lane, self.latency, self.host, self.ledger, monitor)
+            monitor.on_result = board.result
+            source = KeySource(self.bench, lane, self._no_key, self.seed * 4 + lane, on_accept=board.expect)
+            self.bench.add(source)
+            self.bench.add(monitor)
+            self.sources.append(source)
+            self.monitors.append(monitor)
+            self.scoreboards.append(board)
+        self.irq = self.bench.add(LevelMonitor(self.bench, self.dut.irq))
+        self.analysis = uvm_analysis_port("analysis", self)
+        self.coverage = CoverageCollector("coverage", self)
+
+    def connect_phase(self):
+        self.analysis.connect(self.coverage.analysis_export)
+        for board in self.scoreboards:
+            board.coverage = self
+        self.ring.on_complete = lambda command: self.analysis.write(("command", (command.opcode, command.status)))
+
+    # coverage fan-out from the scoreboards
+    def result(self, res, latency, clear):
+        self.analysis.write(("result", (res, latency, clear)))
+
+    @staticmethod
+    def _no_key(rng):
+        raise AssertionError("key source started without a key generator")
+
+    # bring-up
+
+    async def start(self, budget=None, reset_cycles=8):
+        self.logger.info("seed %d, SIZE %d (%s), latency %d", self.seed, self.size, self.cfg.name, self.latency)
+        self.bench.budget = budget
+        await self.bench.start()
+        await self.bench.reset(reset_cycles)
+        await self.wait_init()
+        latency = await self.regs.read(regmap.LATENCY)
+        self.bench.check(latency == self.latency, f"LATENCY reads {latency}, the fixed latency is {self.latency}")
+
+    async def wait_init(self):
+        limit = self.cfg.init_rows + INIT_SLACK
+        start = self.bench.cycle
+        while True:
+            status = await self.regs.read(regmap.STATUS)
+            if status & regmap.STATUS_INIT_DONE:
+                return self.bench.cycle - start
+            if self.bench.cycle - start > limit:
+                self.bench.fail(f"STATUS.init_done not set {limit} cycles after reset")
+
+    def on_block_reset(self):
+        for board in self.scoreboards:
+            board.flush()
+        self.ledger.reset()
+        self.host.reset()
+
+    # commands
+
+    def submit(self, commands):
+        return [self.ring.submit(command.to_bytes() if hasattr(command, "to_bytes") else command)
+                for command in commands]
+
+    async def run_commands(self, commands, limit=None):
+        start = len(self.ring.history)
+        self.submit(commands)
+        await self.wait_commands(limit)
+        return self.ring.history[start:]
+
+    async def load(self, commands, limit=None):
+        done = await self.run_commands(commands, limit)
+        bad = [c for c in done if c.status != 0]
+        if bad:
+            self.bench.fail(f"{len(bad)} of {len(done)} table commands rejected by the model, "
+                            f"first {bad[0].completion}")
+        return done
+
+    def push_keys(self, keys, lane=0):
+        for key in keys:
+            self.sources[lane].push(key)
+
+    async def wait_commands(self, limit=None):
+        limit = limit or 2000 + 200 * self.ring.outstanding
+        await self.bench.wait_until(lambda: self.ring.idle, limit, "completion of every command")
+
+    # traffic
+
+    async def drain(self, limit=None):
+        for source in self.sources:
+            source.stop()
+        limit = limit or 4000
+        await self.bench.wait_until(
+            lambda: self.sources[0].idle and self.scoreboards[0].outstanding == 0 and self.ring.idle,
+            limit, "drain of keys and commands")
+
+    async def probe(self, key, lane=0, limit=2000):
+        board = self.scoreboards[lane]
+        before = board.results
+        self.sources[lane].push(key)
+        await self.bench.wait_until(lambda: board.results > before, limit, "probe key result")
+        return board.last_result
+
+    # every committed token must have been admitted once the lane has gone quiet
+    async def check_final_stamp(self, key=Key(), settle=None):
+        await self.bench.wait(settle or 2 * self.cfg.token_fifo_depth + 64)
+        record, res, _ = await self.probe(key)
+        expected = self.ring.expected_tokens()
+        if res.stamp != expected:
+            self.bench.fail(f"probe stamp {res.stamp}, {expected} tokens were committed")
+        return res
+
+    def check_lane1_idle(self):
+        source = self.sources[1]
+        if source.stats.accepted:
+            self.bench.fail(f"lane 1 accepted {source.stats.accepted} keys, lane 1 is not built")
+        if self.monitors[1].count:
+            self.bench.fail(f"lane 1 returned {self.monitors[1].count} results, lane 1 is not built")
+
+    async def read_counter(self, lane, name):
+        return await self.regs.read(regmap.lane_counter(lane, name))
+
+
+class EryTest(uvm_test):
+    budget = 200_000
+
+    def build_phase(self):
+        self.env = EryEnv("env", self)
+
+    async def run_phase(self):
+        self.raise_objection()
+        env = self.env
+        self.bench = env.bench
+        await env.start(self.budget)
+        env.sources[1].push(Key())
+        await self.scenario(env)
+        for board in env.scoreboards:
+            board.check_answers()
+        env.check_lane1_idle()
+        self.report(env)
+        self.drop_objection()
+
+    async def scenario(self, env):
+        raise NotImplementedError
+
+    def report(self, env):
+        coverage_points.report(self.logger.debug, os.environ.get("ERY_COVERAGE_FILE", "coverage_top.yml"))
+        board = env.scoreboards[0]
+        latency = board.latencies
+        self.logger.info(
+            "lane 0: %d results (%d miss, %d hit, %d error), latency checked on %d, "
+            "after a stall on %d, latencies seen %s; %d commands; %d cycles",
+            board.results, board.answers.get(0, 0), board.answers.get(1, 0), board.answers.get(2, 0),
+            latency.checked, latency.stalled, sorted(latency.values.items()),
+            len(env.ring.history), env.bench.cycle)

@@ -1,0 +1,259 @@
+import random
+from collections import deque
+from dataclasses import dataclass
+
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from .bench import Agent, Port
+
+DATA_BYTES = 32
+BURST_INCR = 1
+FETCH_BOUNDARY = 512
+
+
+@dataclass
+class ReadBurst:
+    arid: int
+    addr: int
+    beats: int
+    size: int
+    due: int
+    sent: int = 0
+
+
+@dataclass
+class WriteBurst:
+    awid: int
+    addr: int
+    beats: int
+    size: int
+    accepted: int
+
+
+# Reads return in request order `read_latency` cycles after the address (an int or a (low, high) range),
+# with no limit on bursts in flight, so the fetch engine sees a deep pipelined memory.
+class HostMemory(Agent):
+    def __init__(self, bench, seed=1, read_latency=32, write_latency=8,
+                 ar_ready=1.0, aw_ready=1.0, w_ready=1.0, r_gap=0.0):
+        super().__init__(bench)
+        dut = bench.dut
+        self.mem = SparseMemory(2 ** 64)
+        self.rng = random.Random(seed)
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.ar_ready_p = ar_ready
+        self.aw_ready_p = aw_ready
+        self.w_ready_p = w_ready
+        self.r_gap = r_gap
+        self.read_checks = []
+        self.write_hooks = []
+        self.ar_cycles = []
+
+        def port(name):
+            return Port(getattr(dut, f"m_axi_{name}"))
+
+        self.ar = {n: port(f"ar{n}") for n in ("id", "addr", "len", "size", "burst", "valid", "ready")}
+        self.r = {n: port(f"r{n}") for n in ("id", "data", "resp", "last", "valid", "ready")}
+        self.aw = {n: port(f"aw{n}") for n in ("id", "addr", "len", "size", "burst", "valid", "ready")}
+        self.w = {n: port(f"w{n}") for n in ("data", "strb", "last", "valid", "ready")}
+        self.b = {n: port(f"b{n}") for n in ("id", "resp", "valid", "ready")}
+        self._idle_outputs()
+        self._clear()
+
+    def _idle_outputs(self):
+        for port in (self.ar["ready"], self.aw["ready"], self.w["ready"], self.r["valid"], self.b["valid"]):
+            port.set(0)
+        for port in (self.r["id"], self.r["data"], self.r["resp"], self.r["last"], self.b["id"], self.b["resp"]):
+            port.set(0)
+
+    def _clear(self):
+        self.reads = deque()
+        self.aw_queue = deque()
+        self.w_beats = deque()
+        self.b_queue = deque()
+        self.drive_ar = self.drive_aw = self.drive_w = 0
+        self.r_shown = None
+        self.b_shown = None
+        self.held = {}
+        self.ar_count = 0
+        self.read_beats = 0
+        self.write_count = 0
+
+    def on_reset(self):
+        # The host interconnect is reset with the block, so bursts in flight are abandoned.
+        self._clear()
+        self._idle_outputs()
+
+    def _latency(self):
+        if isinstance(self.read_latency, tuple):
+            return self.rng.randint(*self.read_latency)
+        return self.read_latency
+
+    def _pick(self, probability):
+        return 1 if probability >= 1.0 else int(self.rng.random() < probability)
+
+    def drive(self):
+        if self.bench.in_reset:
+            self._idle_outputs()
+            return
+        self.drive_ar = self._pick(self.ar_ready_p)
+        self.drive_aw = self._pick(self.aw_ready_p)
+        self.drive_w = self._pick(self.w_ready_p)
+        self.ar["ready"].set(self.drive_ar)
+        self.aw["ready"].set(self.drive_aw)
+        self.w["ready"].set(self.drive_w)
+
+        if self.r_shown is None and self.reads and self.reads[0].due <= self.cycle:
+            if not self.r_gap or self.rng.random() >= self.r_gap:
+                burst = self.reads[0]
+                addr = (burst.addr + burst.sent * (1 << burst.size)) & ~(DATA_BYTES - 1)
+                data = int.from_bytes(self.mem.read(addr, DATA_BYTES), "little")
+                self.r_shown = (burst.arid, data, int(burst.sent == burst.beats - 1))
+        if self.r_shown is not None:
+            arid, data, last = self.r_shown
+            self.r["id"].set(arid)
+            self.r["data"].set(data)
+            self.r["resp"].set(0)
+            self.r["last"].set(last)
+            self.r["valid"].set(1)
+        else:
+            self.r["valid"].set(0)
+
+        if self.b_shown is None and self.b_queue and self.b_queue[0][1] <= self.cycle:
+            self.b_shown = self.b_queue[0][0]
+        if self.b_shown is not None:
+            self.b["id"].set(self.b_shown)
+            self.b["resp"].set(0)
+            self.b["valid"].set(1)
+        else:
+            self.b["valid"].set(0)
+
+    def _stable(self, channel, valid, fields):
+        held = self.held.get(channel)
+        if held is not None:
+            if not valid:
+                self.fail(f"{channel}valid dropped before {channel}ready")
+            if held != fields:
+                self.fail(f"{channel} payload changed while waiting for {channel}ready")
+
+    def sample(self):
+        if self.bench.held_in_reset:
+            for name, group in (("ar", self.ar), ("aw", self.aw), ("w", self.w)):
+                if group["valid"].get():
+                    self.fail(f"{name}valid high in reset")
+            if self.bench.in_reset:
+                return
+
+        # read address
+        arvalid = self.ar["valid"].get()
+        if arvalid or "ar" in self.held:
+            fields = tuple(self.ar[n].get() for n in ("id", "addr", "len", "size", "burst")) if arvalid else None
+            self._stable("ar", arvalid, fields)
+            if arvalid and self.drive_ar:
+                self.held.pop("ar", None)
+                self._accept_read(*fields)
+            elif arvalid:
+                self.held["ar"] = fields
+
+        # read data
+        if self.r_shown is not None and self.r["ready"].get():
+            burst = self.reads[0]
+            burst.sent += 1
+            self.read_beats += 1
+            self.r_shown = None
+            if burst.sent == burst.beats:
+                self.reads.popleft()
+
+        # write address
+        awvalid = self.aw["valid"].get()
+        if awvalid or "aw" in self.held:
+            fields = tuple(self.aw[n].get() for n in ("id", "addr", "len", "size", "burst")) if awvalid else None
+            self._stable("aw", awvalid, fields)
+            if awvalid and self.drive_aw:
+                self.held.pop("aw", None)
+                self._accept_aw(*fields)
+            elif awvalid:
+                self.held["aw"] = fields
+
+        # write data
+        wvalid = self.w["valid"].get()
+        if wvalid or "w" in self.held:
+            fields = tuple(self.w[n].get() for n in ("data", "strb", "last")) if wvalid else None
+            self._stable("w", wvalid, fields)
+            if wvalid and self.drive_w:
+                self.held.pop("w", None)
+                self.w_beats.append(fields)
+            elif wvalid:
+                self.held["w"] = fields
+        self._complete_writes()
+
+        # write response
+        if self.b_shown is not None and self.b["ready"].get():
+            self.b_queue.popleft()
+            self.b_shown = None
+
+    def _accept_read(self, arid, addr, length, size, burst):
+        beats = length + 1
+        if size > 5 or burst != BURST_INCR:
+            self.fail(f"read arsize {size} arburst {burst}, expected INCR bursts")
+        if addr % (1 << size):
+            self.fail(f"read address {addr:#x} not aligned to arsize {size}")
+        if beats > 16:
+            self.fail(f"read burst of {beats} beats")
+        end = addr + beats * (1 << size)
+        if addr // FETCH_BOUNDARY != (end - 1) // FETCH_BOUNDARY:
+            self.fail(f"read burst {addr:#x}+{beats * DATA_BYTES} crosses a 512-byte boundary")
+        for check in self.read_checks:
+            check(addr, end - addr)
+        self.ar_count += 1
+        self.ar_cycles.append(self.cycle)
+        self.reads.append(ReadBurst(arid, addr, beats, size, self.cycle + self._latency()))
+
+    def _accept_aw(self, awid, addr, length, size, burst):
+        if size > 5 or burst != BURST_INCR:
+            self.fail(f"write awsize {size} awburst {burst}, expected INCR bursts")
+        if addr % (1 << size):
+            self.fail(f"write address {addr:#x} not aligned to awsize {size}")
+        if addr // 4096 != (addr + (length + 1) * (1 << size) - 1) // 4096:
+            self.fail(f"write burst at {addr:#x} crosses a 4 KB boundary")
+        self.aw_queue.append(WriteBurst(awid, addr, length + 1, size, self.cycle))
+
+    def _complete_writes(self):
+        while self.aw_queue and len(self.w_beats) >= self.aw_queue[0].beats:
+            burst = self.aw_queue.popleft()
+            for index in range(burst.beats):
+                data, strb, last = self.w_beats.popleft()
+                if last != int(index == burst.beats - 1):
+                    self.fail(f"wlast {last} on beat {index} of a {burst.beats}-beat burst")
+                start = burst.addr + index * (1 << burst.size)
+                lanes = ((1 << (1 << burst.size)) - 1) << (start % DATA_BYTES)
+                if strb & ~lanes:
+                    self.fail(f"write strobe {strb:#010x} outside a {1 << burst.size}-byte beat at {start:#x}")
+                addr = start & ~(DATA_BYTES - 1)
+                raw = data.to_bytes(DATA_BYTES, "little")
+                for hook in self.write_hooks:
+                    hook(addr, strb, raw)
+                self._store(addr, strb, raw)
+            self.write_count += 1
+            self.b_queue.append((burst.awid, self.cycle + self.write_latency))
+
+    def _store(self, addr, strb, raw):
+        if strb == (1 << DATA_BYTES) - 1:
+            self.mem.write(addr, raw)
+            return
+        start = None
+        for lane in range(DATA_BYTES + 1):
+            on = lane < DATA_BYTES and (strb >> lane) & 1
+            if on and start is None:
+                start = lane
+            elif not on and start is not None:
+                self.mem.write(addr + start, raw[start:lane])
+                start = None
+
+    # host side
+
+    def write(self, addr, data):
+        self.mem.write(addr, bytes(data))
+
+    def read(self, addr, length):
+        return self.mem.read(addr, length)

@@ -1,0 +1,34 @@
+from dv.model import Model
+
+
+class HostModel:
+    def __init__(self, cfg, inject_en=False, cpl_size_log2=8):
+        self.cfg = cfg
+        self.inject_en = inject_en
+        self.cpl_size_log2 = cpl_size_log2
+        self.reset()
+
+    def reset(self):
+        self.model = Model(self.cfg, inject_en=self.inject_en, cpl_size_log2=self.cpl_size_log2)
+
+    def set_inject(self, enabled):
+        self.inject_en = enabled
+        self.model.inject_en = enabled
+
+    @property
+    def tokens(self):
+        return len(self.model.tokens)
+
+    def submit(self, raw):
+        before = len(self.model.tokens)
+        completions = self.model.submit(raw)
+        return completions, len(self.model.tokens) - before
+
+    def answer(self, key, stamp, lane=0):
+        return self.model.expect(key, stamp, lane).verdict()
+
+    def answers(self, keys, stamps, lane=0):
+        return [expect.verdict() for expect in self.model.expect_many(keys, stamps, lane)]
+
+    def explain(self, key, stamp, lane=0):
+        return str(self.model.expect(key, stamp, lane))

@@ -1,0 +1,267 @@
+from collections import deque
+from dataclasses import dataclass
+
+from dv.model import regs as regmap
+
+from .axil import RegAccess
+from .bench import Agent
+
+CMD_BYTES = 64
+CPL_BYTES = 16
+OPCODE_OVF_MASK = 0x04
+
+
+@dataclass
+class Entry:
+    raw: bytes
+    seq: int
+    cmd_id: int
+    opcode: int
+    tokens: int
+    index: int = -1
+    doorbell: int = -1
+
+
+@dataclass
+class Expected:
+    completion: object
+    seq: int
+    completed: int = -1
+
+    @property
+    def opcode(self):
+        return self.completion.opcode
+
+    @property
+    def status(self):
+        return self.completion.status
+
+    @property
+    def cmd_id(self):
+        return self.completion.cmd_id
+
+
+# Every entry goes through the model in ring order, which gives the completions it resolves and the
+# tokens it adds. Completions are found by polling host memory for the phase bit, as a driver would.
+class RingDriver(Agent):
+    def __init__(self, bench, regs, mem, ledger, host_model, cmd_base=0x10000, cmd_log2=6,
+                 cpl_base=0x40000, cpl_log2=8, head_batch=4, inject_en=False):
+        super().__init__(bench)
+        self.regs = regs
+        self.mem = mem
+        self.ledger = ledger
+        self.host_model = host_model
+        self.cmd_base = cmd_base
+        self.cmd_log2 = cmd_log2
+        self.cpl_base = cpl_base
+        self.cpl_log2 = cpl_log2
+        self.head_batch = head_batch
+        self.inject_en = inject_en
+        self.hold_cpl_head = False
+        self.strict_status = True
+        self.status_mismatches = []
+        self.next_id = 1
+        self.seq = 0
+        self.history = []
+        self.on_complete = None
+        self.enabled = False
+        self._reset_state()
+        mem.read_checks.append(self._check_fetch)
+        mem.write_hooks.append(self._check_cpl_write)
+
+    def _reset_state(self):
+        self.pending = deque()
+        self.inflight = deque()
+        self.expected = deque()
+        self.tail = 0
+        self.doorbelled = 0
+        self.cpl_head = 0
+        self.cpl_phase = 1
+        self.cpl_head_reg = 0
+        self.cpl_write_index = 0
+        self.doorbell_access = None
+        self.head_access = None
+        self.consumed_since_head = 0
+        self.completed = 0
+
+    @property
+    def cmd_size(self):
+        return 1 << self.cmd_log2
+
+    @property
+    def cpl_size(self):
+        return 1 << self.cpl_log2
+
+    # configuration
+
+    def configure_accesses(self, start=0):
+        ctrl = regmap.CTRL_ENABLE | (regmap.CTRL_INJECT_EN if self.inject_en else 0)
+        writes = [
+            (regmap.CMD_BASE_LO, self.cmd_base & 0xFFFFFFFF),
+            (regmap.CMD_BASE_HI, self.cmd_base >> 32),
+            (regmap.CMD_SIZE, self.cmd_log2),
+            (regmap.CPL_BASE_LO, self.cpl_base & 0xFFFFFFFF),
+            (regmap.CPL_BASE_HI, self.cpl_base >> 32),
+            (regmap.CPL_SIZE, self.cpl_log2),
+            (regmap.CTRL, ctrl),
+        ]
+        return [RegAccess(True, addr, data, start=start) for addr, data in writes]
+
+    def prepare(self):
+        self._reset_state()
+        self.mem.write(self.cpl_base, bytes(self.cpl_size * CPL_BYTES))
+        self.mem.write(self.cmd_base, bytes(self.cmd_size * CMD_BYTES))
+
+    async def configure(self, start=0):
+        self.prepare()
+        accesses = [self.regs.post(access) for access in self.configure_accesses(start)]
+        for access in accesses:
+            await access.done.wait()
+            if access.resp != 0:
+                self.fail(f"register write {access.addr:#x} answered {access.resp}")
+        self.enabled = True
+
+    def on_reset(self):
+        self._reset_state()
+        self.enabled = False
+
+    # submission
+
+    def submit(self, raw, keep_id=False):
+        raw = bytearray(raw)
+        if len(raw) != CMD_BYTES:
+            self.fail(f"command of {len(raw)} bytes")
+        if not keep_id and raw[0] != OPCODE_OVF_MASK:
+            raw[2] = self.next_id & 0xFF
+            raw[3] = self.next_id >> 8
+            self.next_id = (self.next_id + 1) & 0xFFFF
+        raw = bytes(raw)
+        completions, tokens = self.host_model.submit(raw)
+        entry = Entry(raw, self.seq, raw[2] | raw[3] << 8, raw[0], tokens)
+        self.seq += 1
+        self.pending.append(entry)
+        for completion in completions:
+            expected = Expected(completion, entry.seq)
+            self.expected.append(expected)
+            self.history.append(expected)
+        return entry
+
+    @property
+    def outstanding(self):
+        return len(self.pending) + len(self.inflight)
+
+    @property
+    def idle(self):
+        return not self.pending and not self.inflight and not self.expected
+
+    def expected_tokens(self):
+        return self.host_model.tokens
+
+    def statuses(self):
+        return [expected.status for expected in self.history]
+
+    def sample(self):
+        if not self.enabled or self.bench.in_reset:
+            return
+        self._poll_completions()
+        self._write_commands()
+        self._ring_doorbell()
+        self._update_cpl_head()
+
+    def _write_commands(self):
+        while self.pending and len(self.inflight) < self.cmd_size - 1:
+            entry = self.pending.popleft()
+            entry.index = self.tail
+            self.mem.write(self.cmd_base + self.tail * CMD_BYTES, entry.raw)
+            self.tail = (self.tail + 1) % self.cmd_size
+            self.inflight.append(entry)
+
+    def _ring_doorbell(self):
+        if self.doorbell_access is not None:
+            if not self.doorbell_access.done.is_set():
+                return
+            self.doorbell_access = None
+        if self.doorbelled == self.tail:
+            return
+        tokens = 0
+        for entry in reversed(self.inflight):
+            if entry.doorbell >= 0:
+                break
+            entry.doorbell = self.bench.cycle
+            tokens += entry.tokens
+        self.ledger.doorbell(self.bench.cycle, tokens)
+        self.doorbelled = self.tail
+        self.doorbell_access = self.regs.post(RegAccess(True, regmap.CMD_TAIL, self.tail))
+
+    def _update_cpl_head(self):
+        if self.head_access is not None:
+            if not self.head_access.done.is_set():
+                return
+            self.cpl_head_reg = self.head_access.data
+            self.head_access = None
+        if self.hold_cpl_head or self.consumed_since_head == 0:
+            return
+        if self.consumed_since_head >= self.head_batch or not self.expected:
+            self.consumed_since_head = 0
+            self.head_access = self.regs.post(RegAccess(True, regmap.CPL_HEAD, self.cpl_head))
+
+    # completions
+
+    def _poll_completions(self):
+        while self.expected:
+            addr = self.cpl_base + self.cpl_head * CPL_BYTES
+            entry = self.mem.read(addr, CPL_BYTES)
+            dw0 = int.from_bytes(entry[0:4], "little")
+            if (dw0 >> 31) != self.cpl_phase:
+                return
+            expected = self.expected.popleft()
+            cmd_id = dw0 & 0xFFFF
+            status = (dw0 >> 16) & 0xFF
+            opcode = (dw0 >> 24) & 0x7F
+            where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
+            if cmd_id != expected.cmd_id:
+                self.fail(f"{where}: command id {cmd_id:#06x}, completions out of ring order")
+            if opcode != expected.opcode:
+                self.fail(f"{where}: opcode {opcode:#x}, command opcode {expected.opcode:#x}")
+            if status != expected.status:
+                message = f"{where}: status {status:#04x}, expected {expected.status:#04x}"
+                if self.strict_status:
+                    self.fail(message)
+                self.status_mismatches.append(message)
+            if any(entry[4:]):
+                self.fail(f"{where}: packets and bytes fields are not zero")
+            expected.completed = self.bench.cycle
+            self.completed += 1
+            while self.inflight and self.inflight[0].seq <= expected.seq:
+                self.inflight.popleft()
+            self.cpl_head = (self.cpl_head + 1) % self.cpl_size
+            if self.cpl_head == 0:
+                self.cpl_phase ^= 1
+            self.consumed_since_head += 1
+            if self.on_complete is not None:
+                self.on_complete(expected)
+
+    def _check_fetch(self, addr, length):
+        end = self.cmd_base + self.cmd_size * CMD_BYTES
+        if not self.enabled:
+            self.fail(f"command fetch at {addr:#x} before the ring was enabled")
+        if addr < self.cmd_base or addr + length > end:
+            self.fail(f"fetch {addr:#x}+{length} outside the command ring")
+
+    def _check_cpl_write(self, addr, strb, raw):
+        offset = addr - self.cpl_base
+        if offset < 0 or offset >= self.cpl_size * CPL_BYTES:
+            self.fail(f"write at {addr:#x} outside the completion ring")
+        lane = offset % 32
+        index = (offset - lane) // CPL_BYTES
+        ones = bin(strb).count("1")
+        low = (strb & -strb).bit_length() - 1
+        if ones != CPL_BYTES or low % CPL_BYTES or strb != ((1 << CPL_BYTES) - 1) << low:
+            self.fail(f"completion write with strobe {strb:#010x}")
+        index += low // CPL_BYTES
+        if index != self.cpl_write_index:
+            self.fail(f"completion written at index {index}, expected {self.cpl_write_index}")
+        if (index + 1) % self.cpl_size == self.cpl_head_reg:
+            self.fail(f"completion written at index {index} while the ring was full "
+                      f"(CPL_HEAD {self.cpl_head_reg})")
+        self.cpl_write_index = (self.cpl_write_index + 1) % self.cpl_size

@@ -1,0 +1,138 @@
+from bisect import bisect_right
+from collections import deque
+
+from dv.model.formats import Result
+
+STATUS_HIT = 1
+STATUS_NAMES = {0: "miss", 1: "hit", 2: "error", 3: "never"}
+
+
+# A key accepted in cycle t can carry a stamp no higher than the tokens doorbelled before t.
+class TokenLedger:
+    def __init__(self):
+        self.cycles = []
+        self.totals = []
+        self.total = 0
+
+    def doorbell(self, cycle, tokens):
+        self.total += tokens
+        self.cycles.append(cycle)
+        self.totals.append(self.total)
+
+    def bound(self, cycle):
+        index = bisect_right(self.cycles, cycle - 1)
+        return self.totals[index - 1] if index else 0
+
+    def reset(self):
+        self.cycles.clear()
+        self.totals.clear()
+        self.total = 0
+
+
+class LatencyLog:
+    def __init__(self):
+        self.checked = 0
+        self.stalled = 0
+        self.values = {}
+
+    def add(self, latency, checked):
+        self.values[latency] = self.values.get(latency, 0) + 1
+        if checked:
+            self.checked += 1
+        else:
+            self.stalled += 1
+
+
+# Order, tag, stamp and latency are checked as each result arrives. Answers are checked in batches,
+# because the model answers many keys at one stamp far faster than one at a time.
+class Scoreboard:
+    batch = 128
+
+    def __init__(self, bench, lane, latency, oracle, ledger, monitor=None, coverage=None):
+        self.bench = bench
+        self.lane = lane
+        self.latency = latency
+        self.oracle = oracle
+        self.ledger = ledger
+        self.monitor = monitor
+        self.coverage = coverage
+        self.expected = deque()
+        self.unchecked = []
+        self.last_stamp = 0
+        self.results = 0
+        self.answers = {0: 0, 1: 0, 2: 0}
+        self.causes = {}
+        self.latencies = LatencyLog()
+        self.last_result = None
+        self.stamps = []
+
+    def fail(self, message):
+        self.bench.fail(f"lane {self.lane} scoreboard: {message}")
+
+    def expect(self, record):
+        self.expected.append(record)
+
+    # keys in flight are lost to a reset
+    def flush(self):
+        self.check_answers()
+        self.expected.clear()
+        self.last_stamp = 0
+
+    @property
+    def outstanding(self):
+        return len(self.expected)
+
+    def result(self, word, first_cycle, handshake_cycle):
+        if not self.expected:
+            self.fail(f"result {word:#x} with no key outstanding")
+        record = self.expected.popleft()
+        res = Result.unpack(word)
+        where = f"key tag {record.tag:#06x} accepted in cycle {record.accepted}"
+        if res.status == 3:
+            self.fail(f"{where}: status 3 is never returned")
+        if res.pad:
+            self.fail(f"{where}: bits [7:6] are {res.pad}")
+        if res.tag != record.tag:
+            self.fail(f"{where}: result tag {res.tag:#06x}, results out of order or lost")
+
+        if res.stamp < self.last_stamp:
+            self.fail(f"{where}: stamp {res.stamp} below the previous stamp {self.last_stamp}")
+        bound = self.ledger.bound(record.accepted)
+        if res.stamp > bound:
+            self.fail(f"{where}: stamp {res.stamp} but only {bound} tokens were doorbelled")
+        self.last_stamp = res.stamp
+
+        latency = first_cycle - record.accepted
+        clear = self.monitor is None or not self.monitor.stalled_between(
+            record.accepted, record.accepted + self.latency)
+        self.latencies.add(latency, clear)
+        if clear and latency != self.latency:
+            self.fail(f"{where}: latency {latency}, fixed latency is {self.latency}")
+        if latency < self.latency:
+            self.fail(f"{where}: latency {latency} below the fixed latency {self.latency}")
+
+        self.results += 1
+        self.answers[res.status] = self.answers.get(res.status, 0) + 1
+        self.causes[res.cause] = self.causes.get(res.cause, 0) + 1
+        self.last_result = (record, res, first_cycle)
+        self.stamps.append((first_cycle, res.stamp))
+        if self.coverage is not None:
+            self.coverage.result(res, latency, clear)
+        self.unchecked.append((record, res))
+        if len(self.unchecked) >= self.batch:
+            self.check_answers()
+
+    def check_answers(self):
+        if not self.unchecked:
+            return
+        pending, self.unchecked = self.unchecked, []
+        expected = self.oracle.answers([record.key for record, _ in pending],
+                                       [res.stamp for _, res in pending], self.lane)
+        for (record, res), want in zip(pending, expected):
+            if res.verdict() != tuple(want):
+                detail = self.oracle.explain(record.key, res.stamp, self.lane)
+                self.fail(f"key tag {record.tag:#06x} accepted in cycle {record.accepted}: "
+                          f"{record.key} at stamp {res.stamp} gave (status, cause, flow) "
+                          f"{res.verdict()}, expected {tuple(want)} ({detail})")
+            if res.status != STATUS_HIT and res.flow:
+                self.fail(f"key tag {record.tag:#06x}: flow {res.flow:#x} on a {STATUS_NAMES[res.status]}")

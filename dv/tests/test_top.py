@@ -1,0 +1,648 @@
+import copy
+import random
+
+import pyuvm
+
+from dv.builder import Builder
+from dv.gen.mixes import generate
+from dv.gen.table1 import table1_build, table1_keys
+from dv.model import CmdStatus, Command, Key, Lengths, Node, NodeKind, Opcode, Rule, SlotData
+from dv.model import fence, flush, map_write, node_write, nop, ovf_write, read, slot_write
+from dv.model import regs as regmap
+from dv.model.formats import OverflowEntry
+from dv.model.validate import check_command
+from dv.tb import EryTest
+from dv.tb.axil import RegAccess
+from dv.tb.stream import ReadyPattern
+from dv.tb.traffic import RuleKeys
+
+CLOCK_HZ = 575e6
+KEY_RATE = 297.6e6 / CLOCK_HZ
+WRITE_TARGET = 100e6 / CLOCK_HZ
+
+
+def build_mix(env, mix, seed, target_rules):
+    rule_set = generate(mix, seed, target_rules, max_flows=env.cfg.flows)
+    builder = Builder(env.cfg)
+    result = builder.build(rule_set.rules)
+    placed = [entry[0] for entry in result.placed]
+    env.bench.check(len(placed) > target_rules // 2,
+                    f"{mix} set {seed}: only {len(placed)} of {len(rule_set.rules)} rules placed")
+    return builder, result, placed
+
+
+@pyuvm.test()
+class RegisterResetTest(EryTest):
+    """Identification, configuration and reset values of the register block."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        for addr, value in regmap.reset_values(env.cfg).items():
+            got = await env.regs.read(addr)
+            env.bench.check(got == value, f"register {addr:#05x} reads {got:#x}, expected {value:#x}")
+
+        regs = env.regs
+        for value, stored in ((5, 5), (1, 5), (0, 5), (255, 255), (2, 2), (8, 8)):
+            await regs.write(regmap.TOKEN_SHARE, value)
+            got = await regs.read(regmap.TOKEN_SHARE)
+            env.bench.check(got == stored, f"TOKEN_SHARE {got} after writing {value}, expected {stored}")
+
+
+@pyuvm.test()
+class Table1Test(EryTest):
+    """The ten-rule, two-field example in the top bits of the ports, bin size 2 and depth 2."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        env.bench.check(not result.unplaced, f"table 1 build left {len(result.unplaced)} rules out")
+        await env.load(result.commands)
+
+        keys = table1_keys(seed=env.seed, repeat=2)
+        env.push_keys(keys)
+        await env.drain()
+        board = env.scoreboards[0]
+        env.bench.check(board.results == len(keys), f"{board.results} results for {len(keys)} keys")
+        env.bench.check(board.last_stamp == env.host.tokens,
+                        f"keys ran at stamp {board.last_stamp}, {env.host.tokens} tokens were loaded")
+        hit_flows = {env.host.answer(key, env.host.tokens)[2] for key in keys} - {0}
+        env.bench.check(hit_flows == set(range(1, 11)), f"flows hit {sorted(hit_flows)}")
+        env.bench.check(board.answers[0] > 0, "no key missed")
+
+
+class RandomRuleSetTest(EryTest):
+    mix = None
+    rate = 0.8
+    burst = (None, None)
+    budget = 80_000
+
+    async def scenario(self, env):
+        await env.ring.configure()
+        builder, result, placed = build_mix(env, self.mix, 2, 320)
+        await env.load(result.commands)
+
+        source = env.sources[0]
+        source.make_key = RuleKeys(placed, hit_ratio=0.75)
+        source.rate = self.rate
+        source.burst_on, source.burst_off = self.burst
+        env.monitors[0].pattern = ReadyPattern(env.seed, probability=0.95)
+        await env.bench.wait(6000)
+        await env.drain()
+        board = env.scoreboards[0]
+        env.bench.check(board.answers[1] > 1000 and board.answers[0] > 200,
+                        f"answers {board.answers}: the mix gave too few hits or misses")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class RandomAclTest(RandomRuleSetTest):
+    mix = "acl"
+
+
+@pyuvm.test()
+class RandomFirewallTest(RandomRuleSetTest):
+    mix = "fw"
+    rate = 1.0
+    burst = (300, 100)
+
+
+@pyuvm.test()
+class RandomIpChainTest(RandomRuleSetTest):
+    mix = "ipc"
+
+
+# The builder is told of the new flow, because a later leaf split copies the rules it believes are in
+# the leaf, and a stale flow there would be a conflict.
+def rewrite_flow(builder, rule, moved):
+    rule_id = builder.rule_id.pop(rule)
+    builder.rules[rule_id] = moved
+    builder.rule_id[moved] = rule_id
+    tree, row, slot = builder.location[rule_id]
+    return slot_write(tree, row, slot, moved)
+
+
+@pyuvm.test()
+class UpdatesUnderTrafficTest(EryTest):
+    """Inserts, deletes and leaf rewrites as tokens while a key enters in every cycle."""
+
+    budget = 120_000
+
+    async def scenario(self, env):
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        rule_set = generate("fw", 3, 360, max_flows=env.cfg.flows)
+        rules = rule_set.rules
+        rng.shuffle(rules)
+        first, rest = rules[: len(rules) // 2], rules[len(rules) // 2:]
+        builder = Builder(env.cfg)
+        result = builder.build(first)
+        await env.load(result.commands)
+        installed = [entry[0] for entry in result.placed]
+
+        keys = RuleKeys([], hit_ratio=0.5, focus_ratio=0.4)
+        keys.rules = installed
+        source = env.sources[0]
+        source.make_key = keys
+        source.saturate = True
+
+        counts = {"insert": 0, "split": 0, "delete": 0, "rewrite": 0, "refused": 0}
+        touched = []
+        for step in range(320):
+            choice = rng.random()
+            if choice < 0.5 and rest:
+                rule = rest.pop()
+                # a rebuild swaps trees with MAP_WR, which this build rejects, so the builder is rolled back
+                saved = copy.deepcopy(builder)
+                update = builder.insert(rule)
+                if not update.ok or any(c.opcode == Opcode.MAP_WR for c in update.commands):
+                    builder = saved
+                    counts["refused"] += 1
+                    continue
+                counts["split" if update.how == "leaf split" else "insert"] += 1
+                installed.append(rule)
+                commands = update.commands
+                touched.append(rule)
+            elif choice < 0.75 and len(installed) > 20:
+                rule = installed.pop(rng.randrange(len(installed)))
+                commands = builder.delete(rule).commands
+                counts["delete"] += 1
+                touched.append(rule)
+            else:
+                rule = rng.choice(installed)
+                moved = Rule(rng.randrange(env.cfg.flows), rule.value, rule.lengths)
+                commands = [rewrite_flow(builder, rule, moved)]
+                installed[installed.index(rule)] = moved
+                counts["rewrite"] += 1
+                touched.append(moved)
+            keys.focus = touched[-16:]
+            env.submit(commands)
+            await env.bench.wait(rng.randrange(30))
+            while env.ring.outstanding > 24:
+                await env.bench.wait(8)
+
+        await env.wait_commands()
+        await env.bench.wait(200)
+        await env.drain()
+        self.logger.info("updates: %s, %d tokens", counts, env.host.tokens)
+        env.bench.check(all(counts[kind] for kind in ("insert", "split", "delete", "rewrite")),
+                        f"update kinds not all exercised: {counts}")
+        env.bench.check(env.scoreboards[0].results > 4000, "too few keys under updates")
+        await env.check_final_stamp()
+
+
+# Each case aims at `target`, the (tree, row, slot) of an installed rule, so that a command applied by
+# mistake changes answers. BAD_SLOT and BAD_LANE cannot be reached, because the slot and lane fields
+# are no wider than the configuration.
+def malformed_commands(cfg, target):
+    tree, row, slot = target
+    rule = Rule(5, Key(src_port=0x1234), Lengths(src_port=16))
+    leaf = Node(NodeKind.LEAF, 0, 0, 0)
+    cases = []
+
+    def add(command, status, extra=0):
+        command.extra |= extra
+        cases.append((command, status))
+
+    add(Command(0x09), CmdStatus.BAD_OPCODE)
+    add(Command(0xFF), CmdStatus.BAD_OPCODE)
+    add(Command(Opcode.OVF_MASK), CmdStatus.BAD_OPCODE)
+
+    add(slot_write(tree, row, slot, rule), CmdStatus.RESERVED, extra=1 << 9)
+    add(slot_write(tree, row, slot, rule), CmdStatus.RESERVED, extra=1 << 63)
+    add(slot_write(tree, row, slot, rule), CmdStatus.RESERVED, extra=1 << (63 * 8))
+    add(node_write(tree, 0, 0, leaf), CmdStatus.RESERVED, extra=1 << (6 * 32))
+    add(node_write(tree, 0, 0, leaf), CmdStatus.RESERVED, extra=1 << (3 * 32 + 17))
+    add(nop(), CmdStatus.RESERVED, extra=1 << 32)
+
+    add(node_write(cfg.trees, 0, 0, leaf), CmdStatus.BAD_TREE)
+    add(slot_write(15, row, slot, rule), CmdStatus.BAD_TREE)
+
+    add(node_write(tree, cfg.levels + 1, 0, leaf), CmdStatus.BAD_LEVEL)
+    bad_level = slot_write(tree, row, slot, rule)
+    bad_level.level = 1
+    add(bad_level, CmdStatus.BAD_LEVEL)
+
+    add(node_write(tree, 0, 1, leaf), CmdStatus.BAD_ROW)
+    add(node_write(tree, 2, cfg.rows(2), leaf), CmdStatus.BAD_ROW)
+    add(slot_write(tree, cfg.leaf_rows, slot, rule), CmdStatus.BAD_ROW)
+    add(slot_write(tree, 0x800 | row, slot, rule), CmdStatus.BAD_ROW)
+
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 13, 0, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 9, 0x10000, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 11, 0x100, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, cfg.levels, 0, Node(NodeKind.SPLIT_NODE, 9, 5, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 0, 0, Node(NodeKind.EMPTY, 3, 0, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 0, 0, Node(NodeKind.EMPTY, 0, 1, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 0, 0, Node(NodeKind.EMPTY, 0, 0, 1)), CmdStatus.BAD_NODE)
+
+    add(node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 0, cfg.leaf_rows)), CmdStatus.BAD_CHILD)
+    add(node_write(tree, 0, 0, Node(NodeKind.SPLIT_LEAF, 9, 7, cfg.leaf_rows - 1)), CmdStatus.BAD_CHILD)
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_NODE, 9, 7, cfg.rows(2) - 1)), CmdStatus.BAD_CHILD)
+
+    for field, length in (("ctx", 33), ("src_addr", 129), ("dst_addr", 200), ("src_port", 17),
+                          ("dst_port", 31), ("proto", 9), ("tclass", 15)):
+        lengths = Lengths(**{field: length})
+        add(slot_write(tree, row, slot, SlotData(1, 5, Key(), lengths)), CmdStatus.BAD_PREFIX)
+
+    add(slot_write(tree, row, slot, SlotData(1, cfg.flows, Key(), Lengths())), CmdStatus.BAD_FLOW)
+    add(slot_write(tree, row, slot, SlotData(1, 0xFFFF, Key(), Lengths())), CmdStatus.BAD_FLOW)
+
+    add(slot_write(tree, row, slot, rule, inject=[3]), CmdStatus.BAD_INJECT)
+    three = slot_write(tree, row, slot, rule)
+    three.inject_count = 3
+    add(three, CmdStatus.BAD_INJECT)
+
+    add(node_write(tree, 0, 0, Node(NodeKind.LEAF, 9, 0, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 5, 0)), CmdStatus.BAD_NODE)
+    return cases
+
+
+def unsupported_commands(cfg, target):
+    tree, row, slot = target
+    rule = Rule(5, Key(src_port=0x1234), Lengths(src_port=16))
+    chained_slot = slot_write(tree, row, slot, rule, chain=1)
+    chained_node = node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 0, 0), chain=1)
+    chained_nop = nop()
+    chained_nop.chain = 1
+    reserved_fence = fence()
+    reserved_fence.extra = 1 << 40
+    return [
+        (chained_nop, CmdStatus.NOT_SUPPORTED),
+        (reserved_fence, CmdStatus.NOT_SUPPORTED),
+        (map_write(cfg.reset_live_mask ^ 1), CmdStatus.NOT_SUPPORTED),
+        (fence(), CmdStatus.NOT_SUPPORTED),
+        (read(tree, 0, 0, 0, 0, 0x80000), CmdStatus.NOT_SUPPORTED),
+        (flush(5), CmdStatus.NOT_SUPPORTED),
+        (chained_slot, CmdStatus.NOT_SUPPORTED),
+        (chained_node, CmdStatus.NOT_SUPPORTED),
+    ]
+
+
+class RejectTest(EryTest):
+    """Rejected commands complete with their status and leave every answer as it was."""
+
+    budget = 60_000
+
+    def cases(self, cfg, target):
+        raise NotImplementedError
+
+    async def scenario(self, env):
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        target = builder.location[0]
+        rules = [entry[0] for entry in result.placed]
+
+        cases = self.cases(env.cfg, target)
+        for command, status in cases:
+            model_status = check_command(command, env.cfg, env.host.inject_en)
+            env.bench.check(model_status == status,
+                            f"case {command} gives {model_status.name} in the model, meant {status.name}")
+
+        source = env.sources[0]
+        near = [rule for rule in rules if builder.location[builder.rule_id[rule]][0] == target[0]]
+        source.make_key = RuleKeys(rules, hit_ratio=0.4, focus=near, focus_ratio=0.4)
+        source.saturate = True
+        before = env.host.tokens
+        await env.bench.wait(64)
+        counts_before = (await env.regs.read(regmap.CMD_COUNT), await env.regs.read(regmap.CMD_ERRORS))
+        env.bench.check(counts_before == (len(env.ring.history), 0),
+                        f"CMD_COUNT and CMD_ERRORS read {counts_before} after {len(env.ring.history)} good commands")
+        env.ring.strict_status = False
+
+        good = 0
+        for command, status in cases:
+            if rng.random() < 0.3:
+                env.submit([nop()])
+                good += 1
+            env.submit([command])
+            await env.bench.wait(rng.randrange(4))
+        await env.wait_commands()
+        await env.bench.wait(100)
+        await env.drain()
+
+        statuses = [c.status for c in env.ring.history[-(len(cases) + good):]]
+        env.bench.check(statuses.count(0) == good, f"statuses {statuses}")
+        env.bench.check(not env.ring.status_mismatches,
+                        f"{len(env.ring.status_mismatches)} completions with a wrong status: "
+                        + "; ".join(env.ring.status_mismatches))
+        env.bench.check(env.host.tokens == before, "the model took a token from a rejected command")
+        await env.check_final_stamp()
+
+        count, errors = await env.regs.read(regmap.CMD_COUNT), await env.regs.read(regmap.CMD_ERRORS)
+        env.bench.check(count - counts_before[0] == len(cases) + good,
+                        f"CMD_COUNT rose by {count - counts_before[0]}, {len(cases) + good} commands completed")
+        env.bench.check(errors - counts_before[1] == len(cases),
+                        f"CMD_ERRORS rose by {errors - counts_before[1]}, {len(cases)} commands were rejected")
+        irq = await env.regs.read(regmap.IRQ_STATUS)
+        env.bench.check(irq & regmap.IRQ_COMMAND_ERROR, f"IRQ_STATUS {irq:#x} lacks the command error bit")
+        env.bench.check(irq & regmap.IRQ_COMPLETION, f"IRQ_STATUS {irq:#x} lacks the completion bit")
+        env.bench.check(not env.irq.level, "irq high with IRQ_ENABLE clear")
+        await env.regs.write(regmap.IRQ_ENABLE, regmap.IRQ_COMMAND_ERROR)
+        await env.bench.wait(4)
+        env.bench.check(env.irq.level, "irq low with a command error pending and enabled")
+        await env.regs.write(regmap.IRQ_STATUS, regmap.IRQ_COMMAND_ERROR)
+        irq = await env.regs.read(regmap.IRQ_STATUS)
+        env.bench.check(not irq & regmap.IRQ_COMMAND_ERROR, f"IRQ_STATUS {irq:#x} after a write of one to clear")
+        env.bench.check(irq & regmap.IRQ_COMPLETION, f"IRQ_STATUS {irq:#x}: clearing one bit cleared the other")
+        await env.bench.wait(4)
+        env.bench.check(not env.irq.level, "irq still high after its status bit was cleared")
+
+
+@pyuvm.test()
+class ValidationTest(RejectTest):
+    def cases(self, cfg, target):
+        return malformed_commands(cfg, target)
+
+
+@pyuvm.test()
+class NotSupportedTest(RejectTest):
+    def cases(self, cfg, target):
+        return unsupported_commands(cfg, target)
+
+
+@pyuvm.test()
+class NotSupportedOverflowTest(EryTest):
+    """In this build each entry of an overflow write is a command of its own, and both are NOT_SUPPORTED."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        await env.ring.configure()
+        entry = OverflowEntry(1, 7, 0x1234, (1 << 336) - 1)
+        commands = [nop()] + ovf_write(3, entry) + [nop()]
+        done = await env.run_commands(commands)
+        expected = [CmdStatus.OK, CmdStatus.NOT_SUPPORTED, CmdStatus.NOT_SUPPORTED, CmdStatus.OK]
+        env.bench.check([c.status for c in done] == expected, f"statuses {[c.status for c in done]}")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class ErrorResultsTest(EryTest):
+    """Planted ECC errors and a conflict between trees give error results, and rewriting the rows clears them."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        env.ring.inject_en = True
+        env.host.set_inject(True)
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+
+        free = next(tree for tree in builder.live_trees() if not builder.images[tree].nodes)
+        wildcard = Rule(env.cfg.flows - 1, Key(), Lengths())
+        node_tree, level, node_row = next((tree, *place) for tree in builder.live_trees()
+                                          for place in sorted(builder.images[tree].nodes) if place[0] > 0)
+        node = builder.images[node_tree].nodes[(level, node_row)]
+        rule_id, (tree, row, slot) = next(item for item in sorted(builder.location.items()) if item[1][0] != node_tree)
+        rule = builder.rules[rule_id]
+        planted = [
+            node_write(free, 0, 0, Node(NodeKind.LEAF, 0, 0, 5)),
+            slot_write(free, 5, 0, wildcard),
+            slot_write(tree, row, slot, rule, inject=[7]),
+            node_write(node_tree, level, node_row, node, inject=[3, 40]),
+        ]
+        repaired = [
+            slot_write(free, 5, 0),
+            slot_write(tree, row, slot, rule),
+            node_write(node_tree, level, node_row, node),
+        ]
+        board = env.scoreboards[0]
+        for commands, errors in ((planted, True), (repaired, False)):
+            await env.load(commands)
+            before = dict(board.causes)
+            env.push_keys(table1_keys(seed=env.seed))
+            await env.drain()
+            seen = {cause: board.causes.get(cause, 0) - before.get(cause, 0) for cause in (1, 2)}
+            if errors:
+                env.bench.check(seen[1] > 0 and seen[2] > 0, f"error results by cause {seen}")
+            else:
+                env.bench.check(not any(seen.values()), f"error results by cause {seen} after the repair")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class BackpressureTest(EryTest):
+    """Output stalls of 1, 7 and 200 cycles under saturated keys; tokens move during a stall."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        await env.ring.configure()
+        builder, result, placed = build_mix(env, "acl", 3, 200)
+        await env.load(result.commands)
+        lat = env.latency
+
+        source = env.sources[0]
+        source.make_key = RuleKeys(placed, hit_ratio=0.7)
+        source.saturate = True
+        pattern = ReadyPattern(env.seed)
+        env.monitors[0].pattern = pattern
+        await env.bench.wait(3 * lat)
+
+        stalls = []
+        for length in (1, 7, 200, 1, 7, 200, 7, 1):
+            start = env.bench.cycle + 5
+            pattern.stall(start, length)
+            stalls.append((start, length))
+            env.analysis.write(("stall", length))
+            if length == 200:
+                tokens_before = await env.read_counter(0, "tokens")
+                spare = env.cfg.spare
+                env.submit([slot_write(spare, row, 0, Rule(row + 1, Key(), Lengths())) for row in range(12)])
+                await env.bench.wait_until(lambda: env.bench.cycle >= start + length - 8, 400, "stall end")
+                tokens_during = await env.read_counter(0, "tokens") - tokens_before
+                env.bench.check(tokens_during >= 12,
+                                f"{tokens_during} tokens admitted during a 200-cycle output stall, 12 were queued")
+            await env.bench.wait(start + length + 4 * lat - env.bench.cycle)
+
+        await env.drain()
+        board = env.scoreboards[0]
+        for start, length in stalls:
+            after = [c for c in source.accept_cycles if start + length <= c < start + length + lat]
+            env.bench.check(len(after) > lat // 2,
+                            f"only {len(after)} keys admitted in the {lat} cycles after a {length}-cycle stall")
+        self.logger.info("latency checked on %d keys, %d keys saw a stall in flight",
+                         board.latencies.checked, board.latencies.stalled)
+        env.bench.check(board.latencies.stalled > 0, "no key saw a stall in flight")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class MidTrafficResetTest(EryTest):
+    """Reset in mid-traffic, then a key, a command and a register access in the first cycle after it
+    and in the first cycle after initialization."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+        await env.regs.write(regmap.TOKEN_SHARE, 5)
+
+        source = env.sources[0]
+        source.make_key = RuleKeys(rules, hit_ratio=0.8)
+        source.saturate = True
+        spare = env.cfg.spare
+        env.submit([slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
+                    for row in range(400)])
+        await bench.wait(300)
+        env.bench.check(env.ring.outstanding > 0, "commands had all completed before the reset")
+        env.analysis.write(("reset", "traffic"))
+
+        # reset in mid-traffic; the first register access, doorbell and key wait at the release
+        reset_started, release, released = bench.schedule_reset(12)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
+        env.ring.prepare()
+        ring_writes = [env.regs.post(access) for access in env.ring.configure_accesses(start=release)]
+        await released.wait()
+        env.bench.check(bench.cycle == release, f"reset released in cycle {bench.cycle}, planned {release}")
+        first = ring_writes[0]
+        env.ring.enabled = True
+        env.submit(result.commands)
+        for phase in ("first_cycle_reg", "first_cycle_cmd", "first_cycle_key"):
+            env.analysis.write(("reset", phase))
+
+        # STATUS is polled from the release until init_done
+        polls = []
+        while True:
+            access = env.regs.post(RegAccess(False, regmap.STATUS))
+            await access.done.wait()
+            polls.append(access)
+            if access.data & regmap.STATUS_INIT_DONE:
+                break
+            env.bench.check(bench.cycle - release < env.cfg.init_rows + 256, "init_done never set")
+        init_seen = bench.cycle
+        after_init = env.regs.post(RegAccess(False, regmap.ID))
+        env.submit([nop()])
+        await after_init.done.wait()
+        identity = regmap.reset_values(env.cfg)[regmap.ID]
+        env.bench.check(after_init.data == identity, f"ID read {after_init.data:#x} after init")
+
+        env.bench.check(first.issued == release, f"first register access issued in cycle {first.issued}")
+        env.bench.check(first.done_cycle >= 0 and first.done_cycle - release < 32,
+                        f"first register access after reset took until cycle {first.done_cycle}")
+        last_busy = max(p.addr_done for p in polls if not p.data & regmap.STATUS_INIT_DONE)
+        first_key = next((c for c in source.accept_cycles if c >= reset_started), None)
+        env.bench.check(first_key is not None and first_key > last_busy,
+                        f"key accepted in cycle {first_key}, STATUS read init_done 0 in cycle {last_busy}")
+        first_fetch = next((c for c in env.mem.ar_cycles if c >= reset_started), None)
+        env.bench.check(first_fetch is not None and first_fetch > last_busy,
+                        f"command fetch in cycle {first_fetch}, STATUS read init_done 0 in cycle {last_busy}")
+        env.bench.check(init_seen - release >= env.cfg.init_rows // 2,
+                        f"initialization took only {init_seen - release} cycles")
+
+        await env.wait_commands()
+        await bench.wait(500)
+        await env.drain()
+        got = await env.regs.read(regmap.TOKEN_SHARE)
+        env.bench.check(got == 8, f"TOKEN_SHARE {got} after reset")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class SaturatedUpdatesTest(EryTest):
+    """Keys in every cycle and a full command ring: keys keep at least seven slots in eight."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+
+        source = env.sources[0]
+        source.make_key = RuleKeys(rules, hit_ratio=0.8)
+        source.saturate = True
+        spare = env.cfg.spare
+        writes = [slot_write(spare, (i // 8) % env.cfg.leaf_rows, i % 8, Rule(i % env.cfg.flows, Key(), Lengths()))
+                  for i in range(3000)]
+        position = 0
+
+        async def keep_full(cycles):
+            nonlocal position
+            end = env.bench.cycle + cycles
+            while env.bench.cycle < end:
+                room = 60 - env.ring.outstanding
+                if room > 0:
+                    env.submit(writes[position:position + room])
+                    position += room
+                await env.bench.wait(4)
+
+        await keep_full(1000)
+        start = env.bench.cycle
+        stamp_start = env.scoreboards[0].last_stamp
+        tokens_start = await env.read_counter(0, "tokens")
+        await keep_full(8000)
+        end = env.bench.cycle
+        tokens = await env.read_counter(0, "tokens") - tokens_start
+        keys = source.accepted_between(start, end)
+        rate = keys / (end - start)
+        self.logger.info("measured: %.4f keys per cycle with updates saturated (%d keys, %d tokens in %d cycles)",
+                         rate, keys, tokens, end - start)
+        env.bench.check(tokens > 0, "no token was admitted while the ring was full")
+        # one slot of slack for the token tick that the window edges can split
+        env.bench.check(keys + 1 >= 7 * (end - start) / 8,
+                        f"{keys} keys in {end - start} cycles with updates saturated, target 7 in 8")
+        await env.wait_commands()
+        await env.drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class WriteRateTest(EryTest):
+    """Keys at 297.6 Mpps and a full command ring behind 256 cycles of host latency."""
+
+    budget = 50_000
+
+    async def scenario(self, env):
+        env.ring.cmd_log2 = 8
+        env.mem.read_latency = 256
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+
+        source = env.sources[0]
+        source.make_key = RuleKeys(rules, hit_ratio=0.8)
+        source.rate = KEY_RATE
+        spare = env.cfg.spare
+        writes = [slot_write(spare, (i // 8) % env.cfg.leaf_rows, i % 8, Rule(i % env.cfg.flows, Key(), Lengths()))
+                  for i in range(6000)]
+        position = 0
+
+        async def keep_full(cycles):
+            nonlocal position
+            end = env.bench.cycle + cycles
+            while env.bench.cycle < end:
+                room = 250 - env.ring.outstanding
+                if room > 0:
+                    env.submit(writes[position:position + room])
+                    position += room
+                await env.bench.wait(4)
+
+        await keep_full(1500)
+        start = env.bench.cycle
+        tokens_start = await env.read_counter(0, "tokens")
+        await keep_full(10000)
+        tokens = await env.read_counter(0, "tokens") - tokens_start
+        end = env.bench.cycle
+        rate = tokens / (end - start)
+        self.logger.info("measured: %.4f table writes per cycle in lane 0, %.1f M writes/s at 575 MHz, "
+                         "%d keys accepted, %d dropped", rate, rate * CLOCK_HZ / 1e6,
+                         source.accepted_between(start, end), source.stats.drop_count)
+        env.bench.check(source.stats.drop_count == 0, f"{source.stats.drop_count} keys dropped")
+        env.bench.check(rate >= WRITE_TARGET,
+                        f"{rate * CLOCK_HZ / 1e6:.1f} M writes/s, target 100 M/s (one every 5.75 cycles)")
+        await env.wait_commands(limit=20_000)
+        await env.drain()
+        await env.check_final_stamp()
