@@ -123,6 +123,18 @@ module ery_pce_top #(
   ery_pkg::token_exit_t                             exit_token;
   logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask;
 
+  logic                                             s_axil_awready_held;
+  logic                                             s_axil_wready_held;
+  logic                                             s_axil_bvalid_held;
+  logic                                             s_axil_arready_held;
+  logic                                             s_axil_rvalid_held;
+  logic                                             m_axi_arvalid_held;
+  logic                                             m_axi_rready_held;
+  logic                                             m_axi_awvalid_held;
+  logic                                             m_axi_wvalid_held;
+  logic                                             m_axi_bready_held;
+  logic                                             s0_key_tready_held;
+  logic                                             m0_res_tvalid_held;
   logic                                             unused_lane1;
   logic                                             unused_exit;
   logic                                             unused_status;
@@ -143,21 +155,21 @@ module ery_pce_top #(
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(s_axil_awready_held),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (s_axil_wready_held),
       .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (s_axil_bvalid_held),
       .s_axil_bready (s_axil_bready),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arprot (s_axil_arprot),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(s_axil_arready_held),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (s_axil_rvalid_held),
       .s_axil_rready (s_axil_rready),
       .cfg_o         (reg_cfg),
       .cmd_doorbell  (cmd_doorbell),
@@ -201,14 +213,14 @@ module ery_pce_top #(
       .m_axi_arlock (m_axi_arlock),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(m_axi_arvalid_held),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_rready (m_axi_rready_held),
       .cmd_valid    (cmd_valid),
       .cmd_ready    (cmd_ready),
       .cmd_data     (cmd_data),
@@ -259,17 +271,17 @@ module ery_pce_top #(
       .m_axi_awlock   (m_axi_awlock),
       .m_axi_awcache  (m_axi_awcache),
       .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awvalid  (m_axi_awvalid_held),
       .m_axi_awready  (m_axi_awready),
       .m_axi_wdata    (m_axi_wdata),
       .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wvalid   (m_axi_wvalid_held),
       .m_axi_wready   (m_axi_wready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
       .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
+      .m_axi_bready   (m_axi_bready_held),
       .cpl_credit     (cpl_credit),
       .cpl_accepted   (cpl_accepted),
       .cpl_tail       (cpl_tail),
@@ -302,7 +314,7 @@ module ery_pce_top #(
       .clk              (clk),
       .rst_n            (rst_n_sync),
       .s_key_tvalid     (s0_key_tvalid),
-      .s_key_tready     (s0_key_tready),
+      .s_key_tready     (s0_key_tready_held),
       .s_key_tdata      (s0_key_tdata),
       .s_key_tuser      (s0_key_tuser),
       .tok_valid        (tok_valid),
@@ -321,7 +333,7 @@ module ery_pce_top #(
       .clk              (clk),
       .rst_n            (rst_n_sync),
       .slot_i           (lane_slot),
-      .m_res_tvalid     (m0_res_tvalid),
+      .m_res_tvalid     (m0_res_tvalid_held),
       .m_res_tready     (m0_res_tready),
       .m_res_tdata      (m0_res_tdata),
       .res_credit_return(res_credit_return),
@@ -334,13 +346,29 @@ module ery_pce_top #(
   // lane 1 is not built
   // its key input never becomes ready and its result output never becomes valid, so the lane 1
   // inputs are left unread on purpose
+  // port handshakes
+  // every valid and ready leaving the block is gated with the reset level, so that no port
+  // handshakes while reset is held, even before the first clock edge has cleared the flops
+  assign s_axil_awready = s_axil_awready_held && rst_n_sync;
+  assign s_axil_wready = s_axil_wready_held && rst_n_sync;
+  assign s_axil_bvalid = s_axil_bvalid_held && rst_n_sync;
+  assign s_axil_arready = s_axil_arready_held && rst_n_sync;
+  assign s_axil_rvalid = s_axil_rvalid_held && rst_n_sync;
+  assign m_axi_arvalid = m_axi_arvalid_held && rst_n_sync;
+  assign m_axi_rready = m_axi_rready_held && rst_n_sync;
+  assign m_axi_awvalid = m_axi_awvalid_held && rst_n_sync;
+  assign m_axi_wvalid = m_axi_wvalid_held && rst_n_sync;
+  assign m_axi_bready = m_axi_bready_held && rst_n_sync;
+  assign s0_key_tready = s0_key_tready_held && rst_n_sync;
+  assign m0_res_tvalid = m0_res_tvalid_held && rst_n_sync;
+
   assign s1_key_tready = 1'b0;
   assign m1_res_tvalid = 1'b0;
-  assign m1_res_tdata  = '0;
-  assign unused_lane1  = ^{s1_key_tvalid, s1_key_tdata, s1_key_tuser, m1_res_tready};
+  assign m1_res_tdata = '0;
+  assign unused_lane1 = ^{s1_key_tvalid, s1_key_tdata, s1_key_tuser, m1_res_tready};
 
   // the parser rejects fence, read and flush commands in this build, so no token exits yet
-  assign unused_exit   = ^{exit_valid, exit_token};
+  assign unused_exit = ^{exit_valid, exit_token};
 
   // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
   // completion write error has no status field yet
