@@ -198,10 +198,10 @@ package ery_pkg;
   } node_kind_e;
 
   typedef struct packed {
-    node_kind_e            kind;
-    logic [DIM_W-1:0]      dim;
-    logic [THRESH_W-1:0]   threshold;
-    logic [ROW_W-1:0]      child;
+    node_kind_e          kind;
+    logic [DIM_W-1:0]    dim;
+    logic [THRESH_W-1:0] threshold;
+    logic [ROW_W-1:0]    child;
   } node_t;
 
   localparam int unsigned NODE_W = $bits(node_t);
@@ -222,10 +222,10 @@ package ery_pkg;
   localparam int unsigned LENS_W = $bits(prefix_lens_t);
 
   typedef struct packed {
-    logic               valid;
-    logic [FLOW_W-1:0]  flow;
-    key_t               value;
-    prefix_lens_t       lens;
+    logic                    valid;
+    logic [FLOW_W-1:0] flow;
+    key_t                    value;
+    prefix_lens_t            lens;
   } rule_t;
 
   localparam int unsigned RULE_W = $bits(rule_t);
@@ -234,10 +234,10 @@ package ery_pkg;
 
   // overflow entry
   typedef struct packed {
-    logic               valid;
-    logic [FLOW_W-1:0]  flow;
-    key_t               value;
-    key_t               mask;
+    logic                    valid;
+    logic [FLOW_W-1:0] flow;
+    key_t                    value;
+    key_t                    mask;
   } ovf_entry_t;
 
   localparam int unsigned OVF_W = $bits(ovf_entry_t);
@@ -258,15 +258,15 @@ package ery_pkg;
   localparam int unsigned BATCH_LEN_W = 7;
 
   typedef struct packed {
-    token_op_e               op;
-    logic [TREE_W-1:0]       tree;
-    logic [LEVEL_W-1:0]      level;
-    logic [ROW_W-1:0]        row;
-    logic [SLOT_W-1:0]       slot;
-    logic [RULE_CW_W-1:0]    data;
-    logic [CPL_TAG_W-1:0]    cpl_tag;
-    logic                    last;
-    logic [BATCH_LEN_W-1:0]  batch_len;
+    token_op_e              op;
+    logic [TREE_W-1:0]      tree;
+    logic [LEVEL_W-1:0]     level;
+    logic [ROW_W-1:0]       row;
+    logic [SLOT_W-1:0]      slot;
+    logic [RULE_CW_W-1:0]   data;
+    logic [CPL_TAG_W-1:0]   cpl_tag;
+    logic                   last;
+    logic [BATCH_LEN_W-1:0] batch_len;
   } token_t;
 
   localparam int unsigned TOKEN_W = $bits(token_t);
@@ -282,18 +282,18 @@ package ery_pkg;
   } slot_kind_e;
 
   typedef struct packed {
-    key_t                key;
-    logic [LEN_W-1:0]    length;
-    logic [TAG_W-1:0]    tag;
-    logic [STAMP_W-1:0]  stamp;
+    key_t               key;
+    logic [LEN_W-1:0]   length;
+    logic [TAG_W-1:0]   tag;
+    logic [STAMP_W-1:0] stamp;
   } key_slot_t;
 
   localparam int unsigned KEY_SLOT_W = $bits(key_slot_t);
   localparam int unsigned PAYLOAD_W = (KEY_SLOT_W > TOKEN_W) ? KEY_SLOT_W : TOKEN_W;
 
   typedef struct packed {
-    slot_kind_e             kind;
-    logic [PAYLOAD_W-1:0]   payload;
+    slot_kind_e           kind;
+    logic [PAYLOAD_W-1:0] payload;
   } slot_t;
 
   function automatic key_slot_t slot_key(slot_t slot);
@@ -341,13 +341,13 @@ package ery_pkg;
 
   // per-tree leaf result
   typedef struct packed {
-    logic               hit;
-    logic [FLOW_W-1:0]  flow;
-    logic               conflict;
-    logic               ecc_err;
-    logic [LEVEL_W-1:0] err_level;
-    logic [ROW_W-1:0]   err_row;
-    logic [SLOT_W-1:0]  err_slot;
+    logic                    hit;
+    logic [FLOW_W-1:0] flow;
+    logic                    conflict;
+    logic                    ecc_err;
+    logic [LEVEL_W-1:0]      err_level;
+    logic [ROW_W-1:0]        err_row;
+    logic [SLOT_W-1:0]       err_slot;
   } tree_res_t;
 
   // result stream
@@ -365,21 +365,21 @@ package ery_pkg;
   } res_cause_e;
 
   typedef struct packed {
-    logic [STAMP_W-1:0]  stamp;
-    logic [TAG_W-1:0]    tag;
-    logic [FLOW_W-1:0]   flow;
-    logic [1:0]          zero;
-    res_cause_e          cause;
-    res_status_e         status;
+    logic [STAMP_W-1:0]      stamp;
+    logic [TAG_W-1:0]        tag;
+    logic [FLOW_W-1:0] flow;
+    logic [1:0]              zero;
+    res_cause_e              cause;
+    res_status_e             status;
   } result_t;
 
   localparam int unsigned RESULT_W = $bits(result_t);
 
   // token exits towards the command processor
   typedef struct packed {
-    token_op_e              op;
-    logic [CPL_TAG_W-1:0]   cpl_tag;
-    logic [RULE_CW_W-1:0]   data;
+    token_op_e            op;
+    logic [CPL_TAG_W-1:0] cpl_tag;
+    logic [RULE_CW_W-1:0] data;
   } token_exit_t;
 
   // command ring
@@ -423,11 +423,11 @@ package ery_pkg;
 
   // completion record handed to the completion writer
   typedef struct packed {
-    logic [15:0]  cmd_id;
-    cpl_status_e  status;
-    logic [6:0]   opcode;
-    logic [31:0]  packets;
-    logic [63:0]  bytes;
+    logic [15:0] cmd_id;
+    cpl_status_e status;
+    logic [6:0]  opcode;
+    logic [31:0] packets;
+    logic [63:0] bytes;
   } cpl_t;
 
   // axi4 master
@@ -447,16 +447,16 @@ package ery_pkg;
 
   // register configuration towards the units
   typedef struct packed {
-    logic                   enable;
-    logic                   inject_en;
-    logic [7:0]             token_share;
-    logic [7:0]             maint_share;
-    logic [AXI_ADDR_W-1:0]  cmd_base;
-    logic [4:0]             cmd_size_log2;
-    logic [15:0]            cmd_tail;
-    logic [AXI_ADDR_W-1:0]  cpl_base;
-    logic [4:0]             cpl_size_log2;
-    logic [15:0]            cpl_head;
+    logic                  enable;
+    logic                  inject_en;
+    logic [7:0]            token_share;
+    logic [7:0]            maint_share;
+    logic [AXI_ADDR_W-1:0] cmd_base;
+    logic [4:0]            cmd_size_log2;
+    logic [15:0]           cmd_tail;
+    logic [AXI_ADDR_W-1:0] cpl_base;
+    logic [4:0]            cpl_size_log2;
+    logic [15:0]           cpl_head;
   } reg_cfg_t;
 
   // per-lane event pulses towards the counters
@@ -470,15 +470,15 @@ package ery_pkg;
 
   // register status from the units
   typedef struct packed {
-    logic                 init_done;
-    logic                 cmd_idle;
-    logic [15:0]          cmd_head;
-    logic [15:0]          cpl_tail;
+    logic                   init_done;
+    logic                   cmd_idle;
+    logic [15:0]            cmd_head;
+    logic [15:0]            cpl_tail;
     logic [MAX_TREES_C-1:0] live_mask0;
     logic [MAX_TREES_C-1:0] live_mask1;
-    logic                 cpl_written;
-    logic                 cmd_rejected;
-    logic                 cmd_completed;
+    logic                   cpl_written;
+    logic                   cmd_rejected;
+    logic                   cmd_completed;
   } reg_status_t;
 
 endpackage
