@@ -26,7 +26,7 @@ leaf_stage_SOURCES := dv/unit/ery_leaf_stage_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
-SIM_DIR := $(CURDIR)/$(BUILD)/test/$(SIM)
+SIM_DIR := $(abspath $(BUILD))/test/$(SIM)
 
 PYGPI_PYTHON_BIN = $(shell cocotb-config --python-bin)
 GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
