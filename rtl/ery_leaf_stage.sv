@@ -108,8 +108,9 @@ module ery_leaf_stage #(
   assign ram_wdata = row_init ? '0 : token.data;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_ram
-    assign ram_we[s] = row_init || (slot_write && token.slot == ery_pkg::SLOT_W'(s));
-    assign ram_en[s] = row_read || ram_we[s];
+    // idle during reset, as in the node stages
+    assign ram_we[s] = rst_n && (row_init || (slot_write && token.slot == ery_pkg::SLOT_W'(s)));
+    assign ram_en[s] = rst_n && (row_read || ram_we[s]);
 
     ery_ram_sp #(
         .WIDTH(RULE_CW_W),

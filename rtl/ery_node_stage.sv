@@ -80,8 +80,10 @@ module ery_node_stage #(
     end
   end
 
-  assign ram_en = node_read || node_write || node_init;
-  assign ram_we = node_write || node_init;
+  // the port is held idle during reset, because the walk and slot registers may still hold
+  // their power-up values until the first clock edge of reset clears them
+  assign ram_en = rst_n && (node_read || node_write || node_init);
+  assign ram_we = rst_n && (node_write || node_init);
   assign ram_wdata = node_init ? '0 : token.data[NODE_CW_W-1:0];
 
   ery_ram_sp #(
