@@ -285,6 +285,24 @@ class Builder:
         self.images[tree].leaves[row][slot] = None
         return Update([self._slot(tree, row, slot, None)], None, "delete")
 
+    def rewrite(self, rule, moved):
+        """One rule-slot write that gives a placed rule another flow index in its own slot.
+
+        The builder keeps `moved` in place of `rule`, so that a later leaf split copies the new index.
+        """
+        rule_id = self.rule_id.get(rule)
+        if rule_id is None or rule_id not in self.location:
+            raise BuildError(f"rule not installed: {rule}")
+        if moved.value != rule.value or moved.lengths != rule.lengths:
+            raise BuildError(f"a rewrite changes only the flow index: {rule} to {moved}")
+        if moved != rule and moved in self.rule_id:
+            raise BuildError(f"rule already held: {moved}")
+        del self.rule_id[rule]
+        self.rules[rule_id] = moved
+        self.rule_id[moved] = rule_id
+        tree, row, slot = self.location[rule_id]
+        return Update([self._slot(tree, row, slot, rule_id)], (tree, row, slot), "rewrite")
+
     def _snapshot(self):
         return copy.deepcopy((self.images, self.location, self.next_id))
 
