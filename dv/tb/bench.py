@@ -3,6 +3,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 
+HANDSHAKE_OUTPUTS = (
+    "s0_key_tready", "s1_key_tready", "m0_res_tvalid", "m1_res_tvalid",
+    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+    "s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+)
+
+
 class TestbenchError(AssertionError):
     pass
 
@@ -47,6 +54,7 @@ class Bench:
         self._loop_task = None
         self._reset_plan = None
         self._reset_done = None
+        self.levels_before_edge = None
 
     def add(self, agent):
         self.agents.append(agent)
@@ -58,7 +66,14 @@ class Bench:
         Clock(self.dut.clk, self.period_ns, unit="ns").start(start_high=False)
         await Timer(self.period_ns / 8, unit="ns")
         self.rst_n.set(0)
+        await Timer(self.period_ns / 8, unit="ns")
+        await ReadOnly()
+        self.levels_before_edge = self.handshake_levels()
         self._loop_task = cocotb.start_soon(self._loop())
+
+    # raw bit strings, so that an X reads as such
+    def handshake_levels(self):
+        return {name: getattr(self.dut, name)._handle.get_signal_val_binstr() for name in HANDSHAKE_OUTPUTS}
 
     def fail(self, message):
         self.dut._log.error("cycle %d: %s", self.cycle, message)
@@ -187,3 +202,27 @@ class LevelMonitor(Agent):
         if level and not self.level:
             self.rises.append(self.cycle)
         self.level = level
+
+
+# Checks every handshake output of the top in every cycle held in reset. The first sample of a reset is
+# taken in the cycle that rst_n falls, before the clock rises with it low.
+class ResetLevels(Agent):
+    def __init__(self, bench):
+        super().__init__(bench)
+        self.samples = 0
+        self.first_samples = 0
+        self._first = False
+
+    def on_reset(self):
+        self._first = True
+
+    def sample(self):
+        if not self.bench.held_in_reset:
+            return
+        high = {name: bits for name, bits in self.bench.handshake_levels().items() if bits != "0"}
+        if high:
+            self.fail(f"handshake outputs not low in reset: {high}")
+        self.samples += 1
+        if self._first:
+            self.first_samples += 1
+            self._first = False

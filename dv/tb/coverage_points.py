@@ -1,9 +1,25 @@
+import yaml
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 OPCODES = list(range(0x09)) + ["other"]
-# BAD_SLOT, BAD_LANE and the batch statuses cannot occur in this build
-STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x10]
+STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x10, 0x11]
+CAUSES = [0, 1, 2]
 STALLS = [1, 7, 200]
+
+# bins left out of the cover points, with the reason that each cannot be reached in this build
+EXCLUDED = {
+    "top.command.status": {
+        0x06: "BAD_SLOT, the slot field is no wider than the eight slots of a leaf row",
+        0x0C: "BATCH_TOO_LONG, batches are absent from this build",
+        0x0D: "BATCH_ABORTED, batches are absent from this build",
+        0x0E: "BAD_BATCH, the chain flag gives NOT_SUPPORTED in this build",
+        0x0F: "BAD_LANE, reads are absent from this build and the lane field is no wider than two lanes",
+        0x12: "COUNT_ERROR, flushes and flow counters are absent from this build",
+    },
+    "top.result.cause": {
+        3: "overflow ECC error, the overflow table is absent from this build",
+    },
+}
 
 
 def _opcode_bin(opcode):
@@ -11,7 +27,7 @@ def _opcode_bin(opcode):
 
 
 @CoverPoint("top.result.status", xf=lambda res, latency, clear: res.status, bins=[0, 1, 2])
-@CoverPoint("top.result.cause", xf=lambda res, latency, clear: res.cause, bins=[0, 1, 2])
+@CoverPoint("top.result.cause", xf=lambda res, latency, clear: res.cause, bins=CAUSES)
 @CoverPoint("top.result.latency_checked", xf=lambda res, latency, clear: clear, bins=[True, False])
 def sample_result(res, latency, clear):
     pass
@@ -38,3 +54,8 @@ def report(log, filename=None):
     coverage_db.report_coverage(log, bins=False)
     if filename:
         coverage_db.export_to_yaml(filename)
+        with open(filename) as stream:
+            data = yaml.safe_load(stream) or {}
+        data["excluded"] = EXCLUDED
+        with open(filename, "w") as stream:
+            yaml.safe_dump(data, stream, sort_keys=False)

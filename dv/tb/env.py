@@ -9,7 +9,7 @@ from dv.model.formats import Key
 
 from . import coverage_points
 from .axil import RegMaster
-from .bench import Bench, LevelMonitor, ResetHook, TestbenchError
+from .bench import Bench, LevelMonitor, ResetHook, ResetLevels, TestbenchError
 from .host_mem import HostMemory
 from .oracle import HostModel
 from .ring import RingDriver
@@ -52,6 +52,7 @@ class EryEnv(uvm_env):
         self.ledger = TokenLedger()
         self.host = HostModel(self.cfg)
         self.bench.add(ResetHook(self.bench, self.on_block_reset))
+        self.reset_levels = self.bench.add(ResetLevels(self.bench))
         self.regs = self.bench.add(RegMaster(self.bench))
         self.mem = self.bench.add(HostMemory(self.bench, seed=self.seed + 11))
         self.ring = self.bench.add(RingDriver(self.bench, self.regs, self.mem, self.ledger, self.host))

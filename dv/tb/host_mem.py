@@ -9,6 +9,8 @@ from .bench import Agent, Port
 DATA_BYTES = 32
 BURST_INCR = 1
 FETCH_BOUNDARY = 512
+RESP_OKAY = 0
+RESP_SLVERR = 2
 
 
 @dataclass
@@ -48,6 +50,8 @@ class HostMemory(Agent):
         self.read_checks = []
         self.write_hooks = []
         self.ar_cycles = []
+        self.error_beats = set()
+        self.error_beats_sent = 0
 
         def port(name):
             return Port(getattr(dut, f"m_axi_{name}"))
@@ -108,12 +112,13 @@ class HostMemory(Agent):
                 burst = self.reads[0]
                 addr = (burst.addr + burst.sent * (1 << burst.size)) & ~(DATA_BYTES - 1)
                 data = int.from_bytes(self.mem.read(addr, DATA_BYTES), "little")
-                self.r_shown = (burst.arid, data, int(burst.sent == burst.beats - 1))
+                resp = RESP_SLVERR if addr in self.error_beats else RESP_OKAY
+                self.r_shown = (burst.arid, data, int(burst.sent == burst.beats - 1), resp)
         if self.r_shown is not None:
-            arid, data, last = self.r_shown
+            arid, data, last, resp = self.r_shown
             self.r["id"].set(arid)
             self.r["data"].set(data)
-            self.r["resp"].set(0)
+            self.r["resp"].set(resp)
             self.r["last"].set(last)
             self.r["valid"].set(1)
         else:
@@ -160,6 +165,7 @@ class HostMemory(Agent):
             burst = self.reads[0]
             burst.sent += 1
             self.read_beats += 1
+            self.error_beats_sent += self.r_shown[3] != RESP_OKAY
             self.r_shown = None
             if burst.sent == burst.beats:
                 self.reads.popleft()
@@ -251,6 +257,15 @@ class HostMemory(Agent):
                 start = None
 
     # host side
+
+    # beats named here are answered with SLVERR, data included, until they are cleared
+    def set_read_error(self, addr, beats=()):
+        for beat in range(2):
+            base = (addr & ~(DATA_BYTES - 1)) + beat * DATA_BYTES
+            if beat in beats:
+                self.error_beats.add(base)
+            else:
+                self.error_beats.discard(base)
 
     def write(self, addr, data):
         self.mem.write(addr, bytes(data))

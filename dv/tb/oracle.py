@@ -19,9 +19,9 @@ class HostModel:
     def tokens(self):
         return len(self.model.tokens)
 
-    def submit(self, raw):
+    def submit(self, raw, bus_error=False):
         before = len(self.model.tokens)
-        completions = self.model.submit(raw)
+        completions = self.model.submit(raw, bus_error=bus_error)
         return completions, len(self.model.tokens) - before
 
     def answer(self, key, stamp, lane=0):

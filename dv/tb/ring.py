@@ -18,6 +18,7 @@ class Entry:
     cmd_id: int
     opcode: int
     tokens: int
+    error_beats: tuple = ()
     index: int = -1
     doorbell: int = -1
 
@@ -111,6 +112,8 @@ class RingDriver(Agent):
         self._reset_state()
         self.mem.write(self.cpl_base, bytes(self.cpl_size * CPL_BYTES))
         self.mem.write(self.cmd_base, bytes(self.cmd_size * CMD_BYTES))
+        for index in range(self.cmd_size):
+            self.mem.set_read_error(self.cmd_base + index * CMD_BYTES)
 
     async def configure(self, start=0):
         self.prepare()
@@ -127,7 +130,8 @@ class RingDriver(Agent):
 
     # submission
 
-    def submit(self, raw, keep_id=False):
+    # error_beats names the beats of the entry's fetch (0, 1) that the host memory answers with SLVERR
+    def submit(self, raw, keep_id=False, error_beats=()):
         raw = bytearray(raw)
         if len(raw) != CMD_BYTES:
             self.fail(f"command of {len(raw)} bytes")
@@ -136,8 +140,8 @@ class RingDriver(Agent):
             raw[3] = self.next_id >> 8
             self.next_id = (self.next_id + 1) & 0xFFFF
         raw = bytes(raw)
-        completions, tokens = self.host_model.submit(raw)
-        entry = Entry(raw, self.seq, raw[2] | raw[3] << 8, raw[0], tokens)
+        completions, tokens = self.host_model.submit(raw, bus_error=bool(error_beats))
+        entry = Entry(raw, self.seq, raw[2] | raw[3] << 8, raw[0], tokens, tuple(error_beats))
         self.seq += 1
         self.pending.append(entry)
         for completion in completions:
@@ -172,7 +176,9 @@ class RingDriver(Agent):
         while self.pending and len(self.inflight) < self.cmd_size - 1:
             entry = self.pending.popleft()
             entry.index = self.tail
-            self.mem.write(self.cmd_base + self.tail * CMD_BYTES, entry.raw)
+            addr = self.cmd_base + self.tail * CMD_BYTES
+            self.mem.write(addr, entry.raw)
+            self.mem.set_read_error(addr, entry.error_beats)
             self.tail = (self.tail + 1) % self.cmd_size
             self.inflight.append(entry)
 

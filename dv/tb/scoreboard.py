@@ -65,6 +65,8 @@ class Scoreboard:
         self.latencies = LatencyLog()
         self.last_result = None
         self.stamps = []
+        # a test that sets this to a list gets every result for checks of its own
+        self.kept = None
 
     def fail(self, message):
         self.bench.fail(f"lane {self.lane} scoreboard: {message}")
@@ -119,6 +121,8 @@ class Scoreboard:
         if self.coverage is not None:
             self.coverage.result(res, latency, clear)
         self.unchecked.append((record, res))
+        if self.kept is not None:
+            self.kept.append((record, res))
         if len(self.unchecked) >= self.batch:
             self.check_answers()
 

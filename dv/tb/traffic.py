@@ -27,3 +27,17 @@ class RuleKeys:
         else:
             key = random_key(rng)
         return key, frame_length(rng)
+
+
+# Keys inside the given rules only. Each key is remembered with its rule, so that a test can check
+# answers of its own beside the model's.
+class InRuleKeys:
+    def __init__(self, rules):
+        self.rules = list(rules)
+        self.rule_of = {}
+
+    def __call__(self, rng):
+        rule = rng.choice(self.rules)
+        key = key_in_rule(rule, rng)
+        self.rule_of[key] = rule
+        return key, MIN_FRAME

@@ -14,7 +14,7 @@ from dv.model.validate import check_command
 from dv.tb import EryTest
 from dv.tb.axil import RegAccess
 from dv.tb.stream import ReadyPattern
-from dv.tb.traffic import RuleKeys
+from dv.tb.traffic import InRuleKeys, RuleKeys
 
 CLOCK_HZ = 575e6
 KEY_RATE = 297.6e6 / CLOCK_HZ
@@ -114,16 +114,6 @@ class RandomIpChainTest(RandomRuleSetTest):
     mix = "ipc"
 
 
-# The builder is told of the new flow, because a later leaf split copies the rules it believes are in
-# the leaf, and a stale flow there would be a conflict.
-def rewrite_flow(builder, rule, moved):
-    rule_id = builder.rule_id.pop(rule)
-    builder.rules[rule_id] = moved
-    builder.rule_id[moved] = rule_id
-    tree, row, slot = builder.location[rule_id]
-    return slot_write(tree, row, slot, moved)
-
-
 @pyuvm.test()
 class UpdatesUnderTrafficTest(EryTest):
     """Inserts, deletes and leaf rewrites as tokens while a key enters in every cycle."""
@@ -173,7 +163,7 @@ class UpdatesUnderTrafficTest(EryTest):
             else:
                 rule = rng.choice(installed)
                 moved = Rule(rng.randrange(env.cfg.flows), rule.value, rule.lengths)
-                commands = [rewrite_flow(builder, rule, moved)]
+                commands = builder.rewrite(rule, moved).commands
                 installed[installed.index(rule)] = moved
                 counts["rewrite"] += 1
                 touched.append(moved)
@@ -423,6 +413,351 @@ class ErrorResultsTest(EryTest):
                 env.bench.check(seen[1] > 0 and seen[2] > 0, f"error results by cause {seen}")
             else:
                 env.bench.check(not any(seen.values()), f"error results by cause {seen} after the repair")
+        await env.check_final_stamp()
+
+
+def verdict_name(verdict):
+    status, cause, flow = verdict
+    return {0: "miss", 1: f"hit {flow:#x}", 2: f"error cause {cause}"}[status]
+
+
+# Expected answers by stamp for a list of steps, each a list of commands and the answer once all of
+# them are in. Stamps inside a step keep the answer from before it.
+def answers_by_stamp(start, first, steps):
+    answers = {start: first}
+    stamp, answer = start, first
+    for commands, after in steps:
+        for _ in commands:
+            stamp += 1
+            answers[stamp] = answer
+        answers[stamp] = answer = after
+    return answers
+
+
+def empty_live_tree(env, builder):
+    tree = next((tree for tree in builder.live_trees() if not builder.images[tree].nodes), None)
+    env.bench.check(tree is not None, "the ten-rule example left no live tree empty")
+    return tree
+
+
+@pyuvm.test()
+class TreeMoveTest(EryTest):
+    """A megaflow moved to another live tree by an insert and a delete while its keys enter in every
+    cycle, then a second flow index on the same keys."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rule = builder.rules[0]
+        tree, row, slot = builder.location[0]
+        target = empty_live_tree(env, builder)
+        other = Rule(env.cfg.flows - 1 if rule.flow != env.cfg.flows - 1 else 1, rule.value, rule.lengths)
+        leaf = Node(NodeKind.LEAF, 0, 0, 0)
+        spare = env.cfg.spare
+        hit = (1, 0, rule.flow)
+        conflict = (2, 2, 0)
+
+        # the copy goes to leaf row 0 of the target tree, the overlapping index first to the spare
+        steps = [
+            ([slot_write(target, 0, 0, rule), node_write(target, 0, 0, leaf)], hit),
+            ([slot_write(tree, row, slot)], hit),
+            ([slot_write(spare, 0, 0, other), node_write(spare, 0, 0, leaf)], hit),
+            ([slot_write(tree, row, slot, other)], conflict),
+            ([slot_write(tree, row, slot)], hit),
+            ([slot_write(target, 0, 1, other)], conflict),
+            ([slot_write(target, 0, 1)], hit),
+        ]
+        start = env.host.tokens
+        answers = answers_by_stamp(start, hit, steps)
+        board = env.scoreboards[0]
+        board.kept = []
+        source = env.sources[0]
+        source.make_key = InRuleKeys([rule])
+        source.saturate = True
+        await bench.wait(100)
+        for commands, _ in steps:
+            await env.load(commands)
+            await bench.wait(200)
+        await env.drain()
+
+        seen = {}
+        for record, res in board.kept:
+            want = answers.get(res.stamp)
+            bench.check(want is not None and res.verdict() == want,
+                        f"key tag {record.tag:#06x} at stamp {res.stamp} gave {verdict_name(res.verdict())}, "
+                        f"expected {verdict_name(want) if want else 'no stamp beyond the steps'}")
+            seen[res.stamp] = seen.get(res.stamp, 0) + 1
+        board.kept = None
+        both = start + 2
+        unseen = [stamp for stamp in (both, both + 1, both + 3, both + 4, both + 5, both + 6, both + 7)
+                  if not seen.get(stamp)]
+        bench.check(not unseen, f"no key answered at stamps {unseen} (keys by stamp {sorted(seen.items())})")
+        self.logger.info("keys by stamp: %s", sorted(seen.items()))
+        await env.check_final_stamp()
+
+
+# Inserts from `candidates` until one splits a leaf. Inserts that only fill a free slot are submitted
+# as they come, and those the builder cannot place without a tree swap are rolled back.
+def next_split(env, builder, candidates, installed):
+    while candidates:
+        rule = candidates.pop()
+        saved = copy.deepcopy(builder)
+        before = dict(builder.location)
+        update = builder.insert(rule)
+        if not update.ok or any(command.opcode == Opcode.MAP_WR for command in update.commands):
+            builder = saved
+            continue
+        installed.append(rule)
+        if update.how == "leaf split":
+            moved = [builder.rules[rule_id] for rule_id, place in builder.location.items()
+                     if rule_id in before and place[:2] != before[rule_id][:2]]
+            return builder, rule, update.commands, moved
+        env.submit(update.commands)
+    env.bench.fail("no insert split a leaf")
+
+
+@pyuvm.test()
+class LeafSplitUnderTrafficTest(EryTest):
+    """Two leaf splits written as single tokens while keys on the split leaf's own rules enter in every
+    cycle, the first one token at a time so that keys are answered at every stamp inside it."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        rules = generate("fw", 5, 300, max_flows=env.cfg.flows).rules
+        rng.shuffle(rules)
+        builder = Builder(env.cfg)
+        result = builder.build(rules[: len(rules) // 2])
+        await env.load(result.commands)
+        installed = [entry[0] for entry in result.placed]
+        candidates = rules[len(rules) // 2:]
+
+        board = env.scoreboards[0]
+        source = env.sources[0]
+        keys = InRuleKeys(installed)
+        source.make_key = keys
+        source.saturate = True
+        for spread in (True, False):
+            builder, new_rule, commands, moved = next_split(env, builder, candidates, installed)
+            await env.wait_commands()
+            await bench.wait(2 * env.latency)
+            keys.rules = moved + [new_rule]
+            await bench.wait(2 * env.latency)
+            board.check_answers()
+            board.kept = []
+            start = env.host.tokens
+            window_start = bench.cycle
+            if spread:
+                for index, command in enumerate(commands):
+                    env.submit([command])
+                    await bench.wait_until(lambda: board.last_stamp > start + index, 2000,
+                                           f"a key behind token {index + 1} of the split")
+                    await bench.wait(8)
+            else:
+                env.submit(commands)
+                await env.wait_commands()
+                await bench.wait_until(lambda: board.last_stamp >= start + len(commands), 2000,
+                                       "a key behind the split")
+            await bench.wait(2 * env.latency)
+            window = bench.cycle - window_start
+            accepted = source.accepted_between(window_start, bench.cycle)
+            end = start + len(commands)
+
+            seen = set()
+            for record, res in board.kept:
+                rule = keys.rule_of[record.key]
+                want = (1, 0, rule.flow)
+                if rule == new_rule and res.stamp < end:
+                    flows = {other.flow for other in installed if other != new_rule and other.matches(record.key)}
+                    want = (1, 0, flows.pop()) if flows else (0, 0, 0)
+                bench.check(res.verdict() == want,
+                            f"key tag {record.tag:#06x} in {'the new' if rule == new_rule else 'a moved'} rule "
+                            f"at stamp {res.stamp} gave {verdict_name(res.verdict())}, expected {verdict_name(want)}")
+                seen.add(res.stamp)
+            board.kept = None
+            unseen = sorted(set(range(start, end + 1)) - seen)
+            if spread:
+                bench.check(not unseen, f"no key answered at stamps {unseen} of the split")
+            self.logger.info("split of %d tokens moving %d rules%s: %d keys in %d cycles, stamps unseen %s",
+                             len(commands), len(moved), " token by token" if spread else "",
+                             accepted, window, unseen)
+            bench.check(accepted + 1 >= 7 * window / 8, f"{accepted} keys accepted in {window} cycles")
+            keys.rules = installed
+
+        await env.drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class LeafDoubleErrorTest(EryTest):
+    """Double-bit errors planted in a leaf row that keys reach, first in a rule's own slot and then in an
+    empty slot of the row, each cleared by a clean rewrite."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        env.ring.inject_en = True
+        env.host.set_inject(True)
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+        rule = rules[0]
+        tree, row, slot = builder.location[builder.rule_id[rule]]
+        empty = builder.images[tree].leaves[row].index(None)
+        on_row = {r for r in rules if builder.location[builder.rule_id[r]][:2] == (tree, row)}
+
+        # a flow bit with a check bit, then data bit 0 with the overall parity bit
+        steps = [
+            ([slot_write(tree, row, slot, rule, inject=[384, 401])], True),
+            ([slot_write(tree, row, slot, rule)], False),
+            ([slot_write(tree, row, empty, inject=[0, 402])], True),
+            ([slot_write(tree, row, empty)], False),
+        ]
+        start = env.host.tokens
+        planted = answers_by_stamp(start, False, steps)
+        board = env.scoreboards[0]
+        board.kept = []
+        source = env.sources[0]
+        keys = InRuleKeys(rules + sorted(on_row, key=rules.index) * 3)
+        source.make_key = keys
+        source.saturate = True
+        errors_before = await env.read_counter(0, "errors")
+        results_before = board.answers.get(2, 0)
+        await bench.wait(100)
+        for commands, _ in steps:
+            await env.load(commands)
+            await bench.wait(250)
+        await env.drain()
+
+        tally = {"row error": 0, "row hit": 0, "other hit while planted": 0}
+        for record, res in board.kept:
+            rule_of_key = keys.rule_of[record.key]
+            bad = planted[res.stamp] if res.stamp in planted else None
+            bench.check(bad is not None, f"key tag {record.tag:#06x} at stamp {res.stamp} beyond the steps")
+            if rule_of_key in on_row:
+                want = (2, 1, 0) if bad else (1, 0, rule_of_key.flow)
+                bench.check(res.verdict() == want,
+                            f"key tag {record.tag:#06x} on the planted row at stamp {res.stamp} gave "
+                            f"{verdict_name(res.verdict())}, expected {verdict_name(want)}")
+                tally["row error" if bad else "row hit"] += 1
+            elif bad and res.status == 1:
+                tally["other hit while planted"] += 1
+        board.kept = None
+        bench.check(all(tally.values()), f"results {tally}")
+        errors = await env.read_counter(0, "errors") - errors_before
+        results = board.answers.get(2, 0) - results_before
+        bench.check(errors == results, f"LANE_ERRORS rose by {errors}, {results} error results were returned")
+        self.logger.info("results %s", tally)
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FetchBusErrorTest(EryTest):
+    """Command fetches answered with SLVERR on the first, the second or both beats of an entry."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+        free = empty_live_tree(env, builder)
+        wildcard = Rule(env.cfg.flows - 1, Key(), Lengths())
+
+        # a slot write lost to a bus error would turn every key into a conflict through the root below
+        plan = [
+            (slot_write(free, 5, 0, wildcard), (0,)),
+            (nop(), ()),
+            (node_write(free, 0, 0, Node(NodeKind.LEAF, 0, 0, 5)), ()),
+            (slot_write(free, 5, 1, wildcard), (1,)),
+            (nop(), (0, 1)),
+            (slot_write(free, 5, 2), ()),
+            (nop(), ()),
+        ]
+        bus_error = int(CmdStatus.BUS_ERROR)
+        expected = [bus_error if beats else 0 for _, beats in plan]
+        source = env.sources[0]
+        source.make_key = InRuleKeys(rules)
+        source.saturate = True
+        errors_before = await env.regs.read(regmap.CMD_ERRORS)
+        tokens_before = env.host.tokens
+        start = len(env.ring.history)
+        for command, beats in plan:
+            env.ring.submit(command.to_bytes(), error_beats=beats)
+        await env.wait_commands()
+        done = env.ring.history[start:]
+        bench.check([c.status for c in done] == expected,
+                    f"model statuses {[c.status for c in done]}, the plan expects {expected}")
+        for command, (_, beats) in zip(done, plan):
+            if beats:
+                bench.check(command.cmd_id == 0 and command.opcode == 0,
+                            f"bus error completion with id {command.cmd_id} and opcode {command.opcode}")
+        bench.check(env.mem.error_beats_sent >= 4, f"{env.mem.error_beats_sent} SLVERR beats were sent, 4 planned")
+
+        await bench.wait(300)
+        await env.drain()
+        await env.check_final_stamp()
+        tokens = env.host.tokens - tokens_before
+        bench.check(tokens == 2, f"the model took {tokens} tokens, the plan has 2")
+        errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
+        lane_tokens = await env.read_counter(0, "tokens")
+        bench.check(errors == 3, f"CMD_ERRORS rose by {errors}, 3 fetches failed")
+        bench.check(lane_tokens == env.host.tokens,
+                    f"LANE_TOKENS reads {lane_tokens}, {env.host.tokens} tokens were accepted since reset")
+
+
+@pyuvm.test()
+class ResetHandshakeTest(EryTest):
+    """Every ready and valid output of the top is low while rst_n is low, before the first clock edge of
+    a reset and in every cycle of it, at start-up and in traffic."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        monitor = env.reset_levels
+        levels = bench.levels_before_edge
+        bench.check(levels is not None, "no sample was taken before the first clock edge")
+        high = {name: bits for name, bits in levels.items() if bits != "0"}
+        bench.check(not high, f"handshake outputs before the first clock edge of reset: {high}")
+        bench.check(monitor.samples >= 8, f"only {monitor.samples} cycles of the start-up reset were checked")
+
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        rules = [entry[0] for entry in result.placed]
+        source = env.sources[0]
+        source.make_key = InRuleKeys(rules)
+        source.saturate = True
+        for cycles in (1, 6):
+            env.submit(result.commands)
+            env.submit([slot_write(env.cfg.spare, row % env.cfg.leaf_rows, 0, Rule(row, Key(), Lengths()))
+                        for row in range(60)])
+            await bench.wait(150)
+            bench.check(env.ring.outstanding > 0, "commands had all completed before the reset")
+            env.regs.post(RegAccess(False, regmap.ID))
+            first, samples = monitor.first_samples, monitor.samples
+            env.analysis.write(("reset", "traffic"))
+            await bench.reset(cycles)
+            bench.check(monitor.first_samples == first + 1, "the cycle in which rst_n fell was not checked")
+            bench.check(monitor.samples - samples >= cycles,
+                        f"{monitor.samples - samples} cycles checked in a reset of {cycles}")
+            await env.wait_init()
+            await env.ring.configure()
+
+        await env.load(result.commands)
+        await bench.wait(200)
+        await env.drain()
         await env.check_final_stamp()
 
 
