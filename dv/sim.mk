@@ -9,10 +9,12 @@ SUITES := top top_full cmd_parse leaf_stage
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
 top_PARAMS := SIZE=1
+top_RANDOM_INIT := ery_pce_top
 
 top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
 top_full_PARAMS := SIZE=0
+top_full_RANDOM_INIT := ery_pce_top
 
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb
