@@ -48,7 +48,7 @@ module ery_cmd_cpl #(
   localparam int unsigned DEPTH = CFG.cpl_entries;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  // Writes in flight are bounded only by this count. It covers a 256-cycle write response
+  // writes in flight are bounded only by this count. It covers a 256-cycle write response
   // latency at one completion every two cycles, the most that the fetch can deliver.
   localparam int unsigned OUTSTANDING = 128;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
@@ -58,7 +58,7 @@ module ery_cmd_cpl #(
     $error("ery_cmd_cpl: a data beat must hold exactly two completion entries");
   end
 
-  // Flush counts do not travel with the parser's record, so the buffer keeps only the first
+  // flush counts do not travel with the parser's record, so the buffer keeps only the first
   // dword's fields.
   typedef struct packed {
     logic [15:0]          cmd_id;
@@ -131,7 +131,7 @@ module ery_cmd_cpl #(
   );
 
   // ring credit
-  // The credit counts ring slots not yet promised to a completion. It is registered, so an
+  // the credit counts ring slots not yet promised to a completion. It is registered, so an
   // accepted completion leaves it two cycles later, and cpl_accepted is delayed to the same
   // cycle so that the fetch never sees the credit before the matching pulse.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,7 +177,7 @@ module ery_cmd_cpl #(
     end
   end
 
-  // The ring base is 4 KB aligned and a ring holds at most 1 MB, so the entry offset is added
+  // the ring base is 4 KB aligned and a ring holds at most 1 MB, so the entry offset is added
   // to eight page bits and the carry selects a registered increment of the bits above. The
   // increment lags the base by a cycle, which is safe because the base only changes while
   // fetching is disabled.
@@ -232,7 +232,7 @@ module ery_cmd_cpl #(
   assign m_axi_wlast   = 1'b1;
 
   // write responses
-  // Responses of one ID return in order, so the oldest write is always the one answered.
+  // responses of one ID return in order, so the oldest write is always the one answered.
   assign m_axi_bready = active_q;
   assign b_take = m_axi_bvalid && m_axi_bready;
 

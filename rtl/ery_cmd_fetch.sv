@@ -129,7 +129,7 @@ module ery_cmd_fetch #(
   end
 
   // burst sizing
-  // The burst size and the room figures are registered, so they lag one cycle behind the
+  // the burst size and the room figures are registered, so they lag one cycle behind the
   // counters. A burst is issued only while no request is held, which leaves a cycle after every
   // issue for them to settle. Every other change to them is an increase and is safe to see late.
   assign tail_distance = (reg_cfg.cmd_tail - fetch_ptr_q) & ring_mask_q;
@@ -187,7 +187,7 @@ module ery_cmd_fetch #(
   end
 
   // read address
-  // The ring base is 4 KB aligned and a ring holds at most 4 MB, so the command offset is added
+  // the ring base is 4 KB aligned and a ring holds at most 4 MB, so the command offset is added
   // to ten page bits and the carry selects a registered increment of the bits above. The
   // increment lags the base by a cycle, which is safe because the base only changes while
   // fetching is disabled.
@@ -232,7 +232,7 @@ module ery_cmd_fetch #(
   assign m_axi_arprot  = 3'b000;
 
   // read data
-  // Space for every beat was reserved at issue, so R is never stalled.
+  // space for every beat was reserved at issue, so the read data channel is never stalled
   assign m_axi_rready = active_q;
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign beat_error = m_axi_rresp[1];
