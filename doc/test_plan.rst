@@ -15,7 +15,8 @@ tag, with a stamp that never falls and never exceeds the tokens rung in before t
 LAT cycles of latency when no output stall fell in the key's flight and never less otherwise, and with
 the status, cause and flow index that the model gives for the key at its stamp. Completions must come in ring order
 with the command id, opcode and status that the model gives. Monitors on every port check the
-handshakes, the bursts and that no valid or ready is high in reset. Each test ends with a probe key,
+handshakes and the bursts, and every valid and ready output of the top must be low in every cycle
+held in reset. Each test ends with a probe key,
 whose stamp must equal the number of committed tokens, and checks that lane 1, absent from this build,
 has accepted no key and returned no result.
 
@@ -24,6 +25,12 @@ Suites
 
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
 given).
+
+The two top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT`` and
+``top_full_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
+shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
+so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +118,57 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - two NOT_SUPPORTED completions for the two entries of an overflow write
      - NOP, OVF_WR, OVF_MASK, NOP
      - model
+   * - ``top``
+     - ``ErrorResultsTest``
+     - error results of cause 1 and 2 while the errors are planted, and none once the rows are
+       rewritten
+     - ten-rule example with check-bit injection on, then a wildcard rule of another flow in an empty
+       live tree, a single-bit error in a rule slot and a double-bit error in a node, then the ten-rule
+       keys before and after clean rewrites
+     - model
+   * - ``top``
+     - ``TreeMoveTest``
+     - a rule moved between live trees with every key hitting its one flow index, also at the stamp
+       where both copies are in place, error with cause 2 while a copy with another index is in the
+       old slot or in the new row, and a copy in the spare tree ignored
+     - ten-rule example, then the copy written to leaf row 0 of an empty tree, the delete and the
+       second index added and removed in seven steps, 200 cycles apart, with a key of the rule in every
+       cycle
+     - model, and the answer of each step by stamp, with a key answered at every stamp of interest
+   * - ``top``
+     - ``LeafSplitUnderTrafficTest``
+     - two leaf splits written as single tokens while keys on the old path enter in every cycle, keys of
+       the moved rules hitting their flow at every stamp, keys of the new rule keeping the old answer
+       until its last token, a key answered behind every token of the first split, and at least seven
+       keys accepted in eight cycles
+     - half of a 300-rule firewall set, then inserts from the other half until one splits a leaf, the
+       first split submitted one token at a time and the second back to back
+     - model, and each key's own rule
+   * - ``top``
+     - ``LeafDoubleErrorTest``
+     - error with cause 1 and no flow index for every key on a leaf row with a double-bit error, hits
+       for keys elsewhere, the row clean again after a rewrite, and LANE_ERRORS rising by the number of
+       error results
+     - ten-rule example with check-bit injection on, then a flow bit and a check bit flipped in a
+       rule's slot, and data bit 0 and the overall parity bit flipped in an empty slot of the same row,
+       each followed by a clean rewrite, with a key in every cycle weighted to the row's rules
+     - model, and the answer of each step by stamp
+   * - ``top``
+     - ``FetchBusErrorTest``
+     - BUS_ERROR with command id 0 and opcode 0 for every entry fetched with an error response, no
+       token from such an entry, CMD_ERRORS rising by three, and LANE_TOKENS equal to the tokens
+       accepted since reset
+     - seven commands with SLVERR on the first, the second or both beats of three entries, with keys in
+       every cycle, the lost slot writes chosen to turn every key into a conflict if they landed
+     - model, told which entries failed
+   * - ``top``
+     - ``ResetHandshakeTest``
+     - every valid and ready output of the top low before the first clock edge of the start-up reset,
+       in at least eight cycles of it and in every cycle of each later reset, the cycle in which
+       ``rst_n`` falls included
+     - resets of 1 and 6 cycles with commands outstanding, a register read posted and a key in every
+       cycle, then a reload
+     - reset rule of the interface specification, model
    * - ``top``
      - ``BackpressureTest``
      - fixed latency after output stalls, admission resuming at once, tokens entering during a stall
@@ -214,7 +272,9 @@ Planned tests
 
 Each row of the design review that has no covering test, each counterexample of the protocol models and
 each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
-by ``BackpressureTest``. The rules that decide each outcome are stated in the interface specification,
+by ``BackpressureTest``. The corner cases of a move between trees and of a double-bit error on a key's
+leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a leaf split under traffic by
+``LeafSplitUnderTrafficTest`` except in its batch form. The rules that decide each outcome are stated in the interface specification,
 mostly under Ordering and Completions. A test that waits for nothing can be written for this build.
 
 .. list-table::
@@ -328,9 +388,10 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - fence, flush
    * - ``LeafSplitTest``
      - run m5, corner case
-     - a leaf split written as a batch while a key on the old path enters in every cycle. Every answer
-       matches the model at its stamp, and no stamp lies strictly inside the batch.
-     - batches (``UpdatesUnderTrafficTest`` writes splits without a batch)
+     - the split of ``LeafSplitUnderTrafficTest`` written as one batch while a key on the old path
+       enters in every cycle. Every answer matches the model at its stamp, and no stamp lies strictly
+       inside the batch.
+     - batches
    * - ``BatchAbortTest``
      - run m6
      - a batch whose last command is malformed, under a key in every cycle. No token of the batch
@@ -364,18 +425,12 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
        deltas, and no record of F's old use reaches the ring.
      - flush, export
-   * - ``TreeMoveTest``
-     - corner case
-     - a rule moved between two live trees, inserted into the second and then deleted from the first,
-       while keys for it enter in every cycle. Every key hits with the one flow index, also while both
-       copies are in place. A copy with another index gives error with cause 2.
-     - nothing
    * - ``LeafEccTest``
      - corner case
-     - double-bit error injected into a leaf row that keys take. Each such key returns error with cause 1
-       and no flow index, keys on other paths are unaffected, the same error in the spare tree is
-       ignored, and a rewrite of the row clears it. Repeated with a single-bit error.
-     - nothing (``random_stream_with_errors`` covers the leaf stage alone)
+     - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys
+       take in a live tree, and then a single-bit error in the live row, with a key on the row in every
+       cycle. The spare error is ignored and the single error is corrected, so every key hits.
+     - nothing
 
 Cover points
 ------------
@@ -403,18 +458,18 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - 0x00 to 0x08, and other
      - every completion
    * - ``top.command.status``
-     - 0x00 to 0x10
+     - 0x00 to 0x05, 0x07 to 0x0B, 0x10 and 0x11
      - every completion
    * - ``top.output.stall``
      - 1, 7 and 200 cycles, and other
      - every output stall a test sets
    * - ``top.reset.phase``
-     - idle, traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
+     - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
 
-The status bins of BAD_SLOT (0x06) and BAD_LANE (0x0F) cannot be filled with eight slots and two lanes,
-and those of BATCH_TOO_LONG, BATCH_ABORTED and BAD_BATCH wait for batches. BUS_ERROR (0x11) and cause 3
-have no bin yet.
+The statuses BAD_SLOT, BATCH_TOO_LONG, BATCH_ABORTED, BAD_BATCH, BAD_LANE and COUNT_ERROR and cause 3
+cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
+each of them with the reason.
 
 Mutation testing
 ----------------
