@@ -1200,7 +1200,7 @@ doorbell, rings nothing.
    * - 0x014
      - STATUS
      - RO
-     - 0
+     - 0x2
      - [0] init_done, [1] cmd_idle
    * - 0x018
      - TOKEN_SHARE
@@ -1399,8 +1399,10 @@ doorbell, rings nothing.
      - timestamp of the oldest entry's first event
 
 Where two reset values are given, the first is for the full size and the second for the reduced size.
-Writes to a ring's base or size registers while ``CTRL.enable`` is set are ignored, and so are writes of
-an out-of-range size. A doorbell (``CMD_TAIL``, ``CPL_HEAD``, ``EXP_HEAD``) whose value is not below the
+Writes to a ring's base or size registers are ignored while ``CTRL.enable`` is set or
+``STATUS.cmd_idle`` is clear, because fetched commands and pending completions still use the old ring.
+Writes of an out-of-range size are ignored, and so is a size whose ring would not hold that ring's
+present producer or consumer index. A doorbell (``CMD_TAIL``, ``CPL_HEAD``, ``EXP_HEAD``) whose value is not below the
 ring size is ignored. The ring indices are cleared only by reset, so the rings are normally set up once,
 before the first enable. Clearing ``CTRL.enable`` stops new fetches and new sweep passes, and the
 commands already fetched are still parsed and completed.

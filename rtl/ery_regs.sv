@@ -143,6 +143,9 @@ module ery_regs #(
   logic [DATA_W-1:0] write_value;
   logic [DATA_W-1:0] write_old;
   logic [DATA_W-1:0] read_value;
+  logic ring_locked;
+  logic cmd_indices_fit;
+  logic cpl_indices_fit;
   logic [IRQ_SOURCES-1:0] irq_set;
   logic [IRQ_SOURCES-1:0] irq_clear;
 
@@ -228,6 +231,15 @@ module ery_regs #(
       ? (s_axil_wdata[IRQ_SOURCES-1:0] & {IRQ_SOURCES{s_axil_wstrb[0]}})
       : '0;
 
+  // ring reprogramming
+  // a ring stays fixed while commands or completions may still use it, and a new size must
+  // hold both of its indices, so that no access ever lands outside the ring
+  assign ring_locked = enable_q || !status_i.cmd_idle;
+  assign cmd_indices_fit = ((cmd_tail_q >> write_value[4:0]) == '0)
+      && ((status_i.cmd_head >> write_value[4:0]) == '0);
+  assign cpl_indices_fit = ((cpl_head_q >> write_value[4:0]) == '0)
+      && ((status_i.cpl_tail >> write_value[4:0]) == '0);
+
   // configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,14 +278,14 @@ module ery_regs #(
           end
           REG_MAINT_SHARE: maint_share_q <= write_value[7:0];
           REG_CMD_BASE_LO: begin
-            if (!enable_q) cmd_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
+            if (!ring_locked) cmd_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
           end
           REG_CMD_BASE_HI: begin
-            if (!enable_q) cmd_base_hi_q <= write_value;
+            if (!ring_locked) cmd_base_hi_q <= write_value;
           end
           REG_CMD_SIZE: begin
-            if (!enable_q && write_value >= DATA_W'(CMD_SIZE_MIN)
-                && write_value <= DATA_W'(RING_SIZE_MAX)) begin
+            if (!ring_locked && write_value >= DATA_W'(CMD_SIZE_MIN)
+                && write_value <= DATA_W'(RING_SIZE_MAX) && cmd_indices_fit) begin
               cmd_size_q <= write_value[4:0];
             end
           end
@@ -284,14 +296,14 @@ module ery_regs #(
             end
           end
           REG_CPL_BASE_LO: begin
-            if (!enable_q) cpl_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
+            if (!ring_locked) cpl_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
           end
           REG_CPL_BASE_HI: begin
-            if (!enable_q) cpl_base_hi_q <= write_value;
+            if (!ring_locked) cpl_base_hi_q <= write_value;
           end
           REG_CPL_SIZE: begin
-            if (!enable_q && write_value >= DATA_W'(CPL_SIZE_MIN)
-                && write_value <= DATA_W'(RING_SIZE_MAX)) begin
+            if (!ring_locked && write_value >= DATA_W'(CPL_SIZE_MIN)
+                && write_value <= DATA_W'(RING_SIZE_MAX) && cpl_indices_fit) begin
               cpl_size_q <= write_value[4:0];
             end
           end
