@@ -33,6 +33,21 @@ STATUS_CMD_IDLE = 1 << 1
 IRQ_COMPLETION = 1 << 0
 IRQ_COMMAND_ERROR = 1 << 1
 
+INDEX_MASK = 0xFFFF
+BASE_MASK = 0xFFFFF000
+
+# inclusive range of values that a write may set; writes outside it are ignored
+WRITE_RANGES = {
+    TOKEN_SHARE: (2, 255),
+    CMD_SIZE: (6, 16),
+    CPL_SIZE: (8, 16),
+}
+
+
+def apply_strobes(old, data, strb):
+    mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+    return (old & ~mask | data & mask) & 0xFFFFFFFF
+
 
 def lane_counter(lane, name):
     return 0x100 + 0x20 * lane + {"keys": 0x0, "hits": 0x4, "misses": 0x8, "errors": 0xC, "tokens": 0x10}[name]
@@ -46,6 +61,7 @@ def reset_values(cfg=REDUCED):
         CONFIG0: cfg.trees | (cfg.levels << 4) | (cfg.leaf_slots << 8) | (cfg.leaf_rows << 16),
         CONFIG1: (cfg.flows.bit_length() - 1) | (cfg.max_batch << 8) | (cfg.ovf_entries << 16),
         CTRL: 0,
+        STATUS: STATUS_CMD_IDLE,
         TOKEN_SHARE: 8,
         MAINT_SHARE: 8,
         LIVE_MASK0: cfg.reset_live_mask,
@@ -67,3 +83,8 @@ def reset_values(cfg=REDUCED):
         CMD_ERRORS: 0,
         **{lane_counter(lane, name): 0 for lane in (0, 1) for name in ("keys", "hits", "misses", "errors", "tokens")},
     }
+
+
+def idle_values(cfg=REDUCED):
+    """Read values once initialization is done, with no command issued since reset."""
+    return {**reset_values(cfg), STATUS: STATUS_INIT_DONE | STATUS_CMD_IDLE}

@@ -59,6 +59,7 @@ class RingDriver(Agent):
         self.head_batch = head_batch
         self.inject_en = inject_en
         self.hold_cpl_head = False
+        self.hold_doorbell = False
         self.strict_status = True
         self.status_mismatches = []
         self.next_id = 1
@@ -187,8 +188,13 @@ class RingDriver(Agent):
             if not self.doorbell_access.done.is_set():
                 return
             self.doorbell_access = None
-        if self.doorbelled == self.tail:
+        if self.hold_doorbell or self.doorbelled == self.tail:
             return
+        self.mark_doorbell()
+        self.doorbell_access = self.regs.post(RegAccess(True, regmap.CMD_TAIL, self.tail))
+
+    # a test that writes CMD_TAIL itself calls this just before, so that the ledger sees the doorbell
+    def mark_doorbell(self):
         tokens = 0
         for entry in reversed(self.inflight):
             if entry.doorbell >= 0:
@@ -197,7 +203,6 @@ class RingDriver(Agent):
             tokens += entry.tokens
         self.ledger.doorbell(self.bench.cycle, tokens)
         self.doorbelled = self.tail
-        self.doorbell_access = self.regs.post(RegAccess(True, regmap.CMD_TAIL, self.tail))
 
     def _update_cpl_head(self):
         if self.head_access is not None:

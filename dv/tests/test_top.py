@@ -38,7 +38,7 @@ class RegisterResetTest(EryTest):
     budget = 20_000
 
     async def scenario(self, env):
-        for addr, value in regmap.reset_values(env.cfg).items():
+        for addr, value in regmap.idle_values(env.cfg).items():
             got = await env.regs.read(addr)
             env.bench.check(got == value, f"register {addr:#05x} reads {got:#x}, expected {value:#x}")
 
@@ -47,6 +47,113 @@ class RegisterResetTest(EryTest):
             await regs.write(regmap.TOKEN_SHARE, value)
             got = await regs.read(regmap.TOKEN_SHARE)
             env.bench.check(got == stored, f"TOKEN_SHARE {got} after writing {value}, expected {stored}")
+
+
+@pyuvm.test()
+class RegisterAccessTest(EryTest):
+    """STATUS around a batch, the end points of each range, byte strobes on the doorbells and the rules
+    that ignore writes to a ring's base and size."""
+
+    budget = 6_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        ring = env.ring
+        idle = regmap.STATUS_INIT_DONE | regmap.STATUS_CMD_IDLE
+
+        async def expect(addr, value, what):
+            got = await regs.read(addr)
+            bench.check(got == value, f"{what}: register {addr:#05x} reads {got:#x}, expected {value:#x}")
+
+        async def write_and_expect(addr, data, value, what, strb=0xF):
+            await regs.write(addr, data, strb)
+            await expect(addr, value, what)
+
+        await expect(regmap.STATUS, idle, "after initialization")
+
+        # range end points, each write read back
+        for addr, (low, high) in regmap.WRITE_RANGES.items():
+            stored = regmap.reset_values(env.cfg)[addr]
+            for value in (high, low - 1, low, high + 1, high, low):
+                if low <= value <= high:
+                    stored = value
+                await write_and_expect(addr, value, stored, f"write of {value}")
+        await regs.write(regmap.TOKEN_SHARE, 8)
+
+        # rings of 512 entries, so that the indices pass 0xFF
+        ring.cmd_log2 = 9
+        ring.cpl_log2 = 9
+        ring.hold_doorbell = True
+        ring.hold_cpl_head = True
+        await ring.configure()
+        configured = {
+            regmap.CMD_BASE_LO: ring.cmd_base & regmap.BASE_MASK,
+            regmap.CMD_BASE_HI: ring.cmd_base >> 32,
+            regmap.CMD_SIZE: ring.cmd_log2,
+            regmap.CPL_BASE_LO: ring.cpl_base & regmap.BASE_MASK,
+            regmap.CPL_BASE_HI: ring.cpl_base >> 32,
+            regmap.CPL_SIZE: ring.cpl_log2,
+        }
+
+        written = {regmap.CMD_TAIL: 0, regmap.CPL_HEAD: 0}
+
+        async def run_batch(count, tail_data, strb, head_data):
+            start = len(ring.history)
+            env.submit([nop() for _ in range(count)])
+            await bench.wait(2)
+            tail = regmap.apply_strobes(written[regmap.CMD_TAIL], tail_data, strb)
+            written[regmap.CMD_TAIL] = tail
+            bench.check(tail == ring.tail, f"doorbell value {tail:#x}, the ring tail is {ring.tail:#x}")
+            ring.mark_doorbell()
+            await write_and_expect(regmap.CMD_TAIL, tail_data, tail, f"CMD_TAIL strobe {strb:#x}", strb)
+            if count > 8:
+                await expect(regmap.STATUS, regmap.STATUS_INIT_DONE, "while the batch runs")
+            await env.wait_commands()
+
+            done = ring.history[start:]
+            bench.check(len(done) == count and all(c.status == 0 and c.completed >= 0 for c in done),
+                        f"{len(done)} completions for {count} commands")
+            for _ in range(16):
+                if await regs.read(regmap.STATUS) == idle:
+                    break
+            await expect(regmap.STATUS, idle, "after the batch")
+            await expect(regmap.CMD_HEAD, tail, "after the batch")
+            await expect(regmap.CPL_TAIL, ring.cpl_head, "after the batch")
+
+            head = regmap.apply_strobes(written[regmap.CPL_HEAD], head_data, strb)
+            written[regmap.CPL_HEAD] = head
+            bench.check(head == ring.cpl_head, f"CPL_HEAD value {head:#x}, the host has read {ring.cpl_head:#x}")
+            await write_and_expect(regmap.CPL_HEAD, head_data, head, f"CPL_HEAD strobe {strb:#x}", strb)
+            ring.cpl_head_reg = head
+
+        # strobes 0x3 set both bytes of an index, strobe 0x1 keeps byte 1
+        await run_batch(0x101, 0x5A5A0101, 0x3, 0xC3C30101)
+        for addr, value in configured.items():
+            other = 10 if addr in (regmap.CMD_SIZE, regmap.CPL_SIZE) else value ^ 0x3000
+            await write_and_expect(addr, other, value, "write while enabled")
+        await run_batch(3, 0xFFFFFF04, 0x1, 0xFFFFFF04)
+
+        # base and size once disabled and idle
+        await regs.write(regmap.CTRL, 0)
+        ring.enabled = False
+        await expect(regmap.STATUS, idle, "after disable")
+        for addr in (regmap.CMD_SIZE, regmap.CPL_SIZE):
+            await write_and_expect(addr, 8, 9, "size that cannot hold index 0x104")
+            await write_and_expect(addr, 10, 10, "larger size")
+            await write_and_expect(addr, 9, 9, "size that holds index 0x104")
+        for addr in (regmap.CMD_BASE_LO, regmap.CPL_BASE_LO):
+            await write_and_expect(addr, 0x00020ABC, 0x00020000, "base while disabled")
+            await write_and_expect(addr, configured[addr], configured[addr], "base restored")
+
+        # the rings still run from the indices kept
+        await regs.write(regmap.CTRL, regmap.CTRL_ENABLE)
+        ring.enabled = True
+        ring.hold_doorbell = False
+        ring.hold_cpl_head = False
+        done = await env.run_commands([nop(), nop()])
+        bench.check([c.status for c in done] == [0, 0], f"statuses {[c.status for c in done]} after re-enable")
+        await expect(regmap.CMD_HEAD, 0x106, "after re-enable")
 
 
 @pyuvm.test()
