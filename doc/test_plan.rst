@@ -77,6 +77,14 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - reads after reset, TOKEN_SHARE writes of 5, 1, 0, 255, 2 and 8
      - register map of the model
    * - ``top``
+     - ``RegisterAccessTest``
+     - STATUS while idle and while commands run, accepted ranges of the ring sizes and token share,
+       byte strobes on the doorbells, ring base and size writes ignored while enabled or when the
+       size would not hold a ring index
+     - end-point writes with read-back, partial-strobe doorbells followed by the commands they
+       release, base and size writes with and without enable
+     - register map of the model and the interface specification
+   * - ``top``
      - ``Table1Test``
      - the ten-rule, two-field example, with all ten flows hit and some keys missed
      - the example built with bin size 2 and depth 2, its keys twice
