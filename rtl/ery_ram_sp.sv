@@ -53,23 +53,39 @@ module ery_ram_sp #(
     return (value + divisor - 1) / divisor;
   endfunction
 
-  // fewest wasted bits, then fewest tiles
+  // the macros cost about the same area per bit, so the tile count decides among those that waste
+  // at most a quarter of what they allocate. where none is that close, the fewest wasted bits decide.
   function automatic int unsigned pick_macro(int unsigned width, int unsigned depth);
-    longint unsigned best_waste;
+    longint unsigned allocated;
     longint unsigned waste;
-    int unsigned best_tiles;
+    longint unsigned best_waste;
     int unsigned tiles;
+    int unsigned best_tiles;
     int unsigned best;
+    bit close;
+    bit best_close;
+    bit better;
     best = 0;
     best_waste = '1;
     best_tiles = '1;
+    best_close = 1'b0;
     for (int unsigned i = 0; i < MACROS; i++) begin
       tiles = ceil_div(width, MACRO_WIDTH[i]) * ceil_div(depth, MACRO_DEPTH[i]);
-      waste = longint'(tiles) * MACRO_WIDTH[i] * MACRO_DEPTH[i] - longint'(width) * depth;
-      if (waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
+      allocated = longint'(tiles) * MACRO_WIDTH[i] * MACRO_DEPTH[i];
+      waste = allocated - longint'(width) * depth;
+      close = (4 * waste <= allocated);
+      if (close != best_close) begin
+        better = close;
+      end else if (close) begin
+        better = tiles < best_tiles || (tiles == best_tiles && waste < best_waste);
+      end else begin
+        better = waste < best_waste || (waste == best_waste && tiles < best_tiles);
+      end
+      if (better) begin
         best = i;
         best_waste = waste;
         best_tiles = tiles;
+        best_close = close;
       end
     end
     return best;
@@ -137,19 +153,19 @@ module ery_ram_sp #(
     logic [ROWS-1:0] tile_ce;
     logic [COLS-1:0][TILE_W-1:0] wdata_cols;
     logic [COLS*TILE_W-1:0] tile_rdata[ROWS];
-    logic [ROW_W-1:0] row_q;
-    logic in_range_q;
+    logic [ROWS-1:0] row_select_q;
 
     assign full_addr = FULL_ADDR_W'(addr);
     assign macro_addr = full_addr[TILE_ADDR_W-1:0];
     assign row_sel = full_addr[FULL_ADDR_W-1:TILE_ADDR_W];
     assign wdata_cols = (COLS * TILE_W)'(wdata);
 
-    // read row, kept for the output mux
+    // read row, one-hot for the output mux
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        row_q <= row_sel;
-        in_range_q <= in_range;
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          row_select_q[row] <= in_range && (row_sel == ROW_W'(row));
+        end
       end
     end
 
@@ -320,9 +336,7 @@ module ery_ram_sp #(
     always_comb begin
       rdata = '0;
       for (int unsigned row = 0; row < ROWS; row++) begin
-        if (in_range_q && row_q == ROW_W'(row)) begin
-          rdata = tile_rdata[row][WIDTH-1:0];
-        end
+        rdata |= {WIDTH{row_select_q[row]}} & tile_rdata[row][WIDTH-1:0];
       end
     end
 
