@@ -20,6 +20,8 @@ module ery_leaf_stage #(
   localparam int unsigned FLOW_W = ery_pkg::FLOW_W;
   localparam int unsigned FIELDS = 7;
   localparam int unsigned SYNDROME_W = ery_pkg::RULE_R + 1;
+  localparam int unsigned CHECK_GROUPS = 4;
+  localparam int unsigned GROUP_W = (RULE_CW_W + CHECK_GROUPS - 1) / CHECK_GROUPS;
   localparam int unsigned DEPTH = CFG.leaf_rows;
   localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
 
@@ -62,12 +64,13 @@ module ery_leaf_stage #(
   logic read_q;
   walk_t walk_read_q;
   ery_pkg::rule_t rule[SLOTS];
-  logic [SLOTS-1:0] rule_err;
+  logic [SYNDROME_W-1:0] partial_syndrome[SLOTS][CHECK_GROUPS];
   logic [FIELDS-1:0] field_match[SLOTS];
 
   walk_t walk_compare_q;
+  logic check_q;
   logic [SLOTS-1:0] valid_q;
-  logic [SLOTS-1:0] err_q;
+  logic [SYNDROME_W-1:0] partial_syndrome_q[SLOTS][CHECK_GROUPS];
   logic [FIELDS-1:0] field_match_q[SLOTS];
   logic [FLOW_W-1:0] flow_q[SLOTS];
 
@@ -77,6 +80,8 @@ module ery_leaf_stage #(
   logic [FLOW_W-1:0] flow_reduce_q[SLOTS];
   logic [FLOW_W-1:0] hit_flow_q;
   logic [FLOW_W-1:0] hit_flow;
+  logic [SYNDROME_W-1:0] syndrome[SLOTS];
+  logic [SLOTS-1:0] slot_err;
 
   logic any_err;
   logic any_hit;
@@ -136,28 +141,36 @@ module ery_leaf_stage #(
     end
   end
 
-  // prefix compare and check
+  // prefix compare and partial check
+  // the syndrome is linear in the codeword, so each group decodes only its own bits and the
+  // reduce cycle XORs the groups together, which keeps the full check out of the read cycle
   for (genvar s = 0; s < SLOTS; s++) begin : g_compare
-    logic [RULE_W-1:0] checked_data;
-    logic [SYNDROME_W-1:0] syndrome;
-    logic err_single;
-    logic err_double;
-    logic unused_check;
-
     assign rule[s] = ery_pkg::rule_t'(ram_rdata[s][RULE_W-1:0]);
 
-    ery_secded_dec #(
-        .DATA_W(RULE_W)
-    ) u_check (
-        .codeword  (ram_rdata[s]),
-        .data      (checked_data),
-        .syndrome  (syndrome),
-        .err_any   (rule_err[s]),
-        .err_single(err_single),
-        .err_double(err_double)
-    );
+    for (genvar g = 0; g < CHECK_GROUPS; g++) begin : g_group
+      localparam int unsigned LOW = g * GROUP_W;
+      localparam int unsigned SPAN = (RULE_CW_W - LOW < GROUP_W) ? RULE_CW_W - LOW : GROUP_W;
+      localparam logic [RULE_CW_W-1:0] MASK = (((RULE_CW_W)'(1) << SPAN) - 1'b1) << LOW;
 
-    assign unused_check = ^{checked_data, syndrome, err_single, err_double};
+      logic [RULE_W-1:0] checked_data;
+      logic err_any;
+      logic err_single;
+      logic err_double;
+      logic unused_check;
+
+      ery_secded_dec #(
+          .DATA_W(RULE_W)
+      ) u_check (
+          .codeword  (ram_rdata[s] & MASK),
+          .data      (checked_data),
+          .syndrome  (partial_syndrome[s][g]),
+          .err_any   (err_any),
+          .err_single(err_single),
+          .err_double(err_double)
+      );
+
+      assign unused_check = ^{checked_data, err_any, err_single, err_double};
+    end
 
     assign field_match[s][6] = prefix_match(
         FIELD_MAX_W'(key_i.ctx),
@@ -206,13 +219,13 @@ module ery_leaf_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_compare_q <= '0;
+      check_q <= 1'b0;
       valid_q <= '0;
-      err_q <= '0;
     end else begin
       walk_compare_q <= walk_read_q;
+      check_q <= read_q;
       for (int unsigned s = 0; s < SLOTS; s++) begin
         valid_q[s] <= read_q && rule[s].valid;
-        err_q[s]   <= read_q && rule_err[s];
       end
     end
   end
@@ -222,11 +235,22 @@ module ery_leaf_stage #(
       for (int unsigned s = 0; s < SLOTS; s++) begin
         field_match_q[s] <= field_match[s];
         flow_q[s] <= rule[s].flow;
+        partial_syndrome_q[s] <= partial_syndrome[s];
       end
     end
   end
 
   // per-slot reduce
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      syndrome[s] = '0;
+      for (int unsigned g = 0; g < CHECK_GROUPS; g++) begin
+        syndrome[s] ^= partial_syndrome_q[s][g];
+      end
+      slot_err[s] = check_q && (|syndrome[s]);
+    end
+  end
+
   always_comb begin
     hit_flow = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -246,7 +270,7 @@ module ery_leaf_stage #(
       for (int unsigned s = 0; s < SLOTS; s++) begin
         slot_hit_q[s] <= valid_q[s] && (&field_match_q[s]);
       end
-      slot_err_q <= err_q;
+      slot_err_q <= slot_err;
     end
   end
 
