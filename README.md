@@ -75,11 +75,13 @@ Simulation and the layout run use the reduced size. One test (`top_full`) runs t
 | Latency, reduced size, every key | identical | 24 cycles, identical | `make test` (`top`) |
 | Keys per cycle, keys and updates saturated, lane 0 | at least 7 in 8 | 0.875 (7,005 keys, 1,001 tokens in 8,006 cycles) | `make test` (`top`, `SaturatedUpdatesTest`) |
 | Table writes applied, lane 0, keys at 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 264.9 M/s (0.461 per cycle), no key dropped | `make test` (`top`, `WriteRateTest`) |
-| Synthesis, full-size top (lane 0), slow corner, 575 MHz | no negative slack | 43 ps spare by the synthesis layout estimate; 581,135 cells, 4,743 macros | `make synth` |
+| Synthesis, full-size top (lane 0), slow corner, 575 MHz | no negative slack | 40 ps spare by the synthesis layout estimate; 612,824 cells, 843 SRAM macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
-reports -853 ps before any buffering repair, on high-fanout nets. The worst estimated path runs from the
-leaf RAM's row-select register through the 403-bit SECDED check of a rule slot. No layout has been run.
+reports -136 ps before any buffering repair. The worst estimated path runs from a leaf RAM's row-select
+register through the output mux into one quarter of the 403-bit SECDED check of a rule slot. No layout
+has been run. The RAM wrapper picks the macro with the fewest tiles among those that waste at most a
+quarter of the allocated bits, so a full-size leaf slot RAM (1,280 x 403 bits) is ten 256x256 macros.
 
 ## Known issues
 
