@@ -1088,3 +1088,152 @@ class WriteRateTest(EryTest):
         await env.wait_commands(limit=20_000)
         await env.drain()
         await env.check_final_stamp()
+
+
+# Rule-slot writes on the root leaf row of each live tree. Every write carries a flow index not used
+# before, so that a lost, repeated or reordered token changes the answer of some probe key.
+class SlotWrites:
+    def __init__(self, trees, flows, rng):
+        self.slots = {(tree, slot): None for tree in trees for slot in range(8)}
+        self.flows = flows
+        self.rng = rng
+        self.flow = 0
+        self.ports = []
+
+    def fresh_flow(self):
+        self.flow = self.flow % (self.flows - 1) + 1
+        return self.flow
+
+    def put(self, where, port, flow):
+        self.slots[where] = (port, flow)
+        rule = Rule(flow, Key(src_port=port), Lengths(src_port=16))
+        return slot_write(where[0], 0, where[1], rule)
+
+    def clear(self, where):
+        self.slots[where] = None
+        return slot_write(where[0], 0, where[1])
+
+    def next(self):
+        free = [where for where, held in self.slots.items() if held is None]
+        used = [where for where, held in self.slots.items() if held is not None]
+        choice = self.rng.random()
+        if not used or (free and choice < 0.3):
+            self.ports.append(len(self.ports) + 1)
+            return [self.put(self.rng.choice(free), self.ports[-1], self.fresh_flow())]
+        where = self.rng.choice(used)
+        port, flow = self.slots[where]
+        if choice < 0.6:
+            return [self.put(where, port, self.fresh_flow())]
+        if choice < 0.8 and free:
+            return [self.put(self.rng.choice(free), port, flow), self.clear(where)]
+        return [self.clear(where)]
+
+
+# Keys on every port written so far, in turn, from the first port again after each restart.
+class PortProbes:
+    def __init__(self, writes):
+        self.writes = writes
+        self.index = 0
+
+    def restart(self):
+        self.index = 0
+
+    def __call__(self, rng):
+        ports = self.writes.ports or [0]
+        port = ports[self.index % len(ports)]
+        self.index += 1
+        key = Key(rng.getrandbits(32), rng.getrandbits(128), rng.getrandbits(128), port,
+                  rng.getrandbits(16), rng.getrandbits(8), rng.getrandbits(8))
+        return key, 64
+
+
+@pyuvm.test()
+class TokenBurstTest(EryTest):
+    """Tokens queued behind saturating keys enter back to back through idle slots when the keys stop."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        depth = env.cfg.token_fifo_depth
+        share = regmap.reset_values(env.cfg)[regmap.TOKEN_SHARE]
+        plan = [(1, 40), (1, 1), (2, 2), (2, 100), (3, 3), (3, 1), (5, 2), (5, 40), (8, 3), (8, 1),
+                (13, 100), (13, 2), (21, 3), (21, 40), (depth, 1), (depth, 100), (depth, 2), (depth, 3)]
+        await env.ring.configure()
+        trees = [tree for tree in range(env.cfg.trees) if env.cfg.reset_live_mask >> tree & 1]
+        await env.load([node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 0, 0)) for tree in trees])
+        await env.probe(Key())
+
+        writes = SlotWrites(trees, env.cfg.flows, rng)
+        probes = PortProbes(writes)
+        source = env.sources[0]
+        source.make_key = probes
+        source.saturate = True
+        board = env.scoreboards[0]
+        board.kept = []
+
+        # queue estimate from the newest result, counting one token per reserved slot since its key
+        async def fill(target):
+            while True:
+                await env.wait_commands()
+                mark = bench.cycle
+                await bench.wait_until(lambda: board.last_result[0].accepted >= mark, 200,
+                                       "a result for a key behind the commands")
+                record, res, _ = board.last_result
+                queued = env.ring.expected_tokens() - res.stamp - (bench.cycle - record.accepted) // share
+                if queued >= target:
+                    await bench.wait((queued - target) * share)
+                    return
+                # overshoot by the reserved slots that pass while the commands are fetched, and by the
+                # credits that idle slots may have banked, which let tokens pass keys at once
+                tokens = 0
+                while tokens < target - max(queued, 0) + share + env.cfg.max_batch:
+                    commands = writes.next()
+                    env.submit(commands)
+                    tokens += len(commands)
+
+        bursts = []
+        for target, gap in plan:
+            # the estimate lags by the latency, so a full FIFO reads a few short and is aimed below
+            target = min(target, depth - env.latency // share - 2)
+            await fill(target)
+            source.saturate = False
+            await bench.wait_until(lambda: source.idle, 100, "the last key before the gap")
+            before = board.expected[-1]
+            committed = env.ring.expected_tokens()
+            await bench.wait(gap)
+            probes.restart()
+            source.saturate = True
+            accepted = source.stats.accepted
+            await bench.wait_until(lambda: source.stats.accepted > accepted, 100, "the first key after the gap")
+            after = board.expected[-1]
+            bursts.append((target, gap, before, after, committed))
+
+        await env.wait_commands()
+        await bench.wait(200)
+        await env.drain()
+
+        # every slot between the two keys holds a token while any is queued
+        stamps = {id(record): res.stamp for record, res in board.kept}
+        board.kept = None
+        seen = []
+        for target, gap, before, after, committed in bursts:
+            slots = after.accepted - before.accepted - 1
+            queued = committed - stamps[id(before)]
+            entered = stamps[id(after)] - stamps[id(before)]
+            seen.append(queued)
+            self.logger.info("burst: aimed at %d queued, %d queued, gap of %d cycles, %d slots, %d tokens entered",
+                             target, queued, gap, slots, entered)
+            bench.check(entered == min(slots, queued),
+                        f"keys accepted in cycles {before.accepted} and {after.accepted} around a gap of "
+                        f"{gap} cycles with {queued} tokens queued: stamps {stamps[id(before)]} and "
+                        f"{stamps[id(after)]}, expected {min(slots, queued)} tokens between them")
+        self.logger.info("measured: queued tokens at the stops %s", sorted(seen))
+        bench.check(max(seen) >= depth * 3 // 4 and min(seen) <= 1,
+                    f"queued tokens at the stops {sorted(seen)} miss the ends of the token FIFO depth {depth}")
+
+        await env.check_final_stamp()
+        tokens = await env.read_counter(0, "tokens")
+        bench.check(tokens == env.ring.expected_tokens(),
+                    f"LANE_TOKENS reads {tokens}, {env.ring.expected_tokens()} tokens were committed")
