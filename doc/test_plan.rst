@@ -195,6 +195,13 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - keys in every cycle and 60 writes kept outstanding, over 8,000 cycles
      - the specification's target
    * - ``top``
+     - ``TokenBurstTest``
+     - tokens queued behind saturated keys enter back to back once keys stop, with none lost,
+       repeated or reordered
+     - 18 rounds of 1 to 27 queued rule-slot writes, each with new content, and key gaps of 1, 2,
+       3, 40 and 100 cycles, every written rule probed after each burst
+     - model at each key's stamp, and the token count between the keys around each gap
+   * - ``top``
      - ``WriteRateTest``
      - at least one table write every 5.75 cycles and no key dropped, measured
      - keys at 297.6 Mpps, a 256-entry command ring kept full, 256 cycles of host read latency
