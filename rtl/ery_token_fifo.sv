@@ -117,7 +117,7 @@ module ery_token_fifo #(
       skid_valid_q <= skid_valid_q || read_busy_q;
     end else begin
       head_valid_q <= skid_valid_q || read_busy_q;
-      skid_valid_q <= skid_valid_q && read_busy_q;
+      skid_valid_q <= 1'b0;
     end
   end
 
@@ -128,9 +128,6 @@ module ery_token_fifo #(
       end
     end else if (skid_valid_q) begin
       head_q <= skid_q;
-      if (read_busy_q) begin
-        skid_q <= token_t'(read_data);
-      end
     end else if (read_busy_q) begin
       head_q <= token_t'(read_data);
     end
@@ -151,6 +148,10 @@ module ery_token_fifo #(
 
   prefetch_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
+
+  skid_only_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_q |-> head_valid_q && !read_busy_q);
 
   occupancy_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
