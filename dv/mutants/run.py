@@ -121,16 +121,21 @@ def mutant(row, base, args):
 
 
 def read_waivers(path=WAIVERS):
-    """{id: reason} of survivors that are accepted, each with its reason."""
+    """{id: reason} of survivors that are accepted, each with its reason. Rows proved equivalent do not
+    count against the limit on waivers."""
     waivers = {}
+    waived = 0
     if path.exists():
         for text in path.read_text().splitlines():
             fields = text.split("\t")
             if text.startswith("#") or fields[0] == "id" or not text.strip():
                 continue
-            waivers[fields[0]] = fields[1]
-    if len(waivers) > WAIVERS_MAX:
-        raise SystemExit(f"{path}: {len(waivers)} waivers, at most {WAIVERS_MAX} are allowed")
+            if len(fields) != 3 or fields[1] not in ("proved", "waived"):
+                raise SystemExit(f"{path}: row '{text}' needs an id, 'proved' or 'waived', and a reason")
+            waivers[fields[0]] = fields[2]
+            waived += fields[1] == "waived"
+    if waived > WAIVERS_MAX:
+        raise SystemExit(f"{path}: {waived} waivers, at most {WAIVERS_MAX} are allowed")
     return waivers
 
 
