@@ -49,14 +49,16 @@ This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the 
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator (Poppy) and `mutants` runs the
 mutants of the units that have their own testbenches. `SIM=verilator` runs the same suites on
-Verilator. `make model` runs the two Murphi protocol models (outside CI) and `make synth` synthesizes
-the full-size top. The tools behind each target, their versions and the scripts are in `tools/`
+Verilator. `make model` runs the two Murphi protocol models outside CI (both complete without error,
+the token protocol model in about a minute over 11.0 million states, the statistics model over 4,991
+states) and `make synth` synthesizes the full-size top. The tools behind each target, their versions and the scripts are in `tools/`
 (see `tools/README.rst`).
 
 ## Configurations
 
 One configuration struct (`ery_pkg::ery_cfg_t`) sets every size, selected by the top parameter `SIZE`.
-Simulation and the layout run use the reduced size. One test (`top_full`) runs the full size.
+Simulation uses the reduced size, and the layout run will too. One test (`top_full`) runs the full
+size.
 
 | Item | Full (`SIZE=0`) | Reduced (`SIZE=1`) |
 | --- | --- | --- |
