@@ -47,12 +47,12 @@ make lint elab test mutants
 
 This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
-`test` runs the cocotb suites of `dv/sim.mk` on the team's simulator (Poppy) and `mutants` runs the
-mutants of the units that have their own testbenches. `SIM=verilator` runs the same suites on
-Verilator. `make model` runs the two Murphi protocol models outside CI (both complete without error,
-the token protocol model in about a minute over 11.0 million states, the statistics model over 4,991
-states) and `make synth` synthesizes the full-size top. The tools behind each target, their versions and the scripts are in `tools/`
-(see `tools/README.rst`).
+`test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutants of
+the units that have their own testbenches. `SIM=verilator` runs the same suites on Verilator.
+`make model` runs the two Murphi protocol models outside CI (both complete without error, the token
+protocol model in about a minute over 11.0 million states, the statistics model over 4,991 states)
+and `make synth` synthesizes the full-size top. The tools behind each target, the simulator that
+`make test` uses by default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
 
 ## Configurations
 
@@ -101,7 +101,7 @@ quarter of the allocated bits, so a full-size leaf slot RAM (1,280 x 403 bits) i
   completion-ring room check), M15, M20, M24 and M25 (register behaviour that no test checked) and M23
   (macro choice of the two-port RAM wrapper, same function).
 - The write-rate and key-rate figures are for lane 0 alone, because lane 1 is not built.
-- Verilator builds of the top take over 30 minutes on this machine, so the suites run on Poppy in CI
+- Verilator builds of the top take over 30 minutes on this machine, so the suites run on the team's simulator in CI
   and the Verilator runs were made by hand. The top-level suites start from a random register state,
   which makes the top two-state in those runs, so X propagation is not checked there.
 - The planned tests of `doc/test_plan.rst` wait for the features above.
