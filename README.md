@@ -93,13 +93,13 @@ quarter of the allocated bits, so a full-size leaf slot RAM (1,280 x 403 bits) i
 - The scrubber, the error log, flow statistics and export are not built. Their registers read as zero
   or hold values that nothing uses.
 - The coverage and formal targets do not exist yet, and `make pnr` has not been run.
-- Mutants: the 8 rows of the leaf stage and the command parser run in CI (7 killed, 1 waived as proved
-  equivalent). The 22 rows whose test is the top-level suite were run once outside CI
-  (`python3 -m dv.mutants.run --suites top`, results in `dv/mutants/results_top.tsv`) and 8 of them
-  survived, so they do not join CI yet. The survivors are M02 (live-mask reset, not observable while
-  tree-map writes are not built), M04 (token FIFO skid register, needs a unit test), M12 (redundant
-  completion-ring room check), M15, M20, M24 and M25 (register behaviour that no test checked) and M23
-  (macro choice of the two-port RAM wrapper, same function).
+- Mutants: the 8 rows of the leaf stage and the command parser run in CI (7 killed, 1 proved
+  equivalent). The 22 rows whose test is the top-level suite were run outside CI
+  (`python3 -m dv.mutants.run --suites top`, results in `dv/mutants/results_top.tsv`): 18 killed, 2
+  waived with reasons in `dv/mutants/waivers.tsv` and 2 survivors, so these rows do not join CI yet.
+  M02 (live-mask reset) can only be seen once tree-map writes exist, and M31 (macro choice of the RAM
+  wrapper) changes the tiling and not the function, which no test at the ports can see; neither has a
+  test or an equivalence proof yet.
 - The write-rate and key-rate figures are for lane 0 alone, because lane 1 is not built.
 - Verilator builds of the top take over 30 minutes on this machine, so the suites run on the team's simulator in CI
   and the Verilator runs were made by hand. The top-level suites start from a random register state,
