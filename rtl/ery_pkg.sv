@@ -481,4 +481,33 @@ package ery_pkg;
     logic                   cmd_completed;
   } reg_status_t;
 
+  // error log location, in the layout of ELOG_LOC
+  typedef enum logic [1:0] {
+    ELOG_LOOKUP = 2'd0,
+    ELOG_SCRUB  = 2'd1,
+    ELOG_READ   = 2'd2,
+    ELOG_STATS  = 2'd3
+  } elog_source_e;
+
+  typedef struct packed {
+    logic [15:0]        row;
+    logic               zero;
+    logic [SLOT_W-1:0]  slot;
+    logic [LEVEL_W-1:0] level;
+    logic [TREE_W-1:0]  tree;
+    logic               lane;
+    logic               uncorrectable;
+    elog_source_e       source;
+  } elog_loc_t;
+
+  localparam logic [LEVEL_W-1:0] ELOG_LEVEL_LEAF = 4'd12;
+  localparam logic [LEVEL_W-1:0] ELOG_LEVEL_COUNTER = 4'd13;
+  localparam logic [LEVEL_W-1:0] ELOG_LEVEL_OVERFLOW = 4'd15;
+
+  // a slot that leaves admission in a cycle of phase p is counted in statistics bank p. the
+  // merger hands it to the statistics unit stats_delay() cycles later.
+  function automatic int unsigned stats_delay(ery_cfg_t cfg);
+    return lane_latency(cfg) - 3;
+  endfunction
+
 endpackage
