@@ -510,4 +510,11 @@ package ery_pkg;
     return lane_latency(cfg) - 3;
   endfunction
 
+  // final counts of a flow flush, summed over both lanes
+  typedef struct packed {
+    logic        error;
+    logic [31:0] packets;
+    logic [63:0] bytes;
+  } flush_counts_t;
+
 endpackage
