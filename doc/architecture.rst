@@ -118,6 +118,11 @@ Memories
 
 Arrays of 4,096 bits or less are flops behind the RAM wrapper. Larger arrays are tiled from the PDK's
 single-port SRAM macros (``ery_ram_sp``) or its one-read one-write register files (``ery_ram_2p``).
+The single-port wrapper picks the macro that needs the fewest tiles among those that waste at most a
+quarter of the bits they allocate, and the fewest wasted bits among those on a tie. Where no macro is
+that close, it picks the fewest wasted bits and then the fewest tiles. The two-port wrapper picks the
+fewest wasted bits and then the fewest tiles. The macros cost about the same area per bit, so the tile
+count mostly sets the wiring and the output mux.
 
 .. list-table::
    :header-rows: 1
