@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full cmd_parse leaf_stage
+SUITES := top top_full cmd_parse leaf_stage ram
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -25,6 +25,11 @@ leaf_stage_MODULE := dv.unit.test_leaf_stage
 leaf_stage_TOPLEVEL := ery_leaf_stage_tb
 leaf_stage_PARAMS := SIZE=1
 leaf_stage_SOURCES := dv/unit/ery_leaf_stage_tb.sv
+
+ram_MODULE := dv.unit.test_ram
+ram_TOPLEVEL := ery_ram_tb
+ram_PARAMS := SIZE=1
+ram_SOURCES := dv/unit/ery_ram_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
