@@ -33,7 +33,7 @@ First review
      - high
      - The largest batch is counted in tokens and a longer one is rejected. The credit cap equals the
        largest batch and the configuration check requires a deeper token FIFO.
-     - planned: a batch of exactly the largest size and one token longer
+     - ``BatchTooLongTest``, ``LargestBatchesTest``
    * - 3
      - With 48 result credits and an output stalled for 200 cycles, every key after the stall waits
        behind the last buffered result, so its latency is 46 or 47 cycles instead of the fixed value.
@@ -68,7 +68,7 @@ First review
        next key is placed before the tree-map swap.
      - high
      - The token stamp is 32 bits.
-     - planned: more than 65,536 tokens during an output stall
+     - ``StampWrapTest``
    * - 8
      - A deleted flow's unswept counts are inherited by the next megaflow that reuses its index.
      - high
@@ -89,7 +89,7 @@ First review
      - medium
      - The fetch engine sustains twice the write target at 256-cycle host read latency and the
        completion buffer has at least 64 entries.
-     - planned: write rate measured at 256-cycle latency with bursty lanes and with overflow writes only
+     - ``WriteRateTest`` for bursty lanes, and planned with overflow writes only
 
 Second review
 -------------
@@ -110,7 +110,7 @@ Second review
      - high
      - A fence or flush completes only after it has left both lanes and every result ahead of it in
        each lane has been accepted at the output.
-     - planned: fence issued while both outputs are stalled with a hit in the result buffer
+     - ``FenceStallTest``
    * - 12
      - The sweep has read and cleared flow 7 and waits with its record on a full export ring. A flush of
        flow 7 finds zero, completes, and the index is reused. The record is then written and credited to
@@ -142,3 +142,29 @@ Second review
      - A statistics gap request names the parity it needs and is granted only in a reserved slot of that
        parity. Successive maintenance grants alternate parity.
      - planned: saturated hits with an empty command ring and export progress checked
+
+Testbench
+---------
+
+This fault lay in the checking of the top-level testbench, not in the design, and would have hidden the
+fault of row 11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 16
+     - A result's stamp was bounded only from above, by the tokens rung in before its key. A key admitted
+       after a fence had completed, but placed ahead of the fence's token, passed every check, so a lane
+       that let a fence complete early went unnoticed.
+     - high
+     - The scoreboard also bounds the stamp from below. A key accepted after the host has seen a fence's
+       completion must carry a stamp above the fence's token, and every result at or below that token
+       must be accepted before the completion is written.
+     - every top-level test with fences, among them ``FenceStallTest``, ``BatchTooLongTest`` and
+       ``LargestBatchesTest``
