@@ -72,9 +72,12 @@ class PortTable:
     def free(self, tree):
         return next(slot for slot in range(8) if (tree, slot) not in self.held)
 
-    # new flows for `count` held rules; drafts leave the table as it was, for batches meant to fail
+    # new flows for `count` held rules, a rule twice only when there are too few; drafts leave the table
+    # as it was, for batches meant to fail
     def rewrites(self, count, rng, draft=False):
-        places = rng.sample(sorted(self.held), count)
+        held = sorted(self.held)
+        places = rng.sample(held, min(count, len(held)))
+        places += rng.choices(held, k=count - len(places))
         if draft:
             return [slot_write(tree, 0, slot, port_rule(self.held[(tree, slot)][0], self.fresh_flow()))
                     for tree, slot in places]
