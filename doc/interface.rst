@@ -1767,11 +1767,9 @@ flow's four banks in different cycles.
 Features absent from this build
 -------------------------------
 
-The present build contains lane 0 end to end, node and rule-slot writes, NOP, initialization, SECDED on
+The present build contains both lanes end to end, node and rule-slot writes, NOP, initialization, SECDED on
 every row written and the lookup-path check. It answers in place of the rest as follows.
 
-* Lane 1 is absent. ``s1_key_tready`` is held low, ``m1_res_tvalid`` is low and ``m1_res_tdata`` is
-  zero. The lane 1 counters read zero and LIVE_MASK1 reads its reset value.
 * OVF_WR, MAP_WR, FENCE, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered
   with NOT_SUPPORTED. A command with the chain flag set is answered with NOT_SUPPORTED whatever its
   opcode. NOT_SUPPORTED is checked right after BAD_OPCODE. Every ring entry is a command of its own, so

@@ -75,6 +75,7 @@ module ery_pce_top #(
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
+  localparam int unsigned LANES = 2;
 
   if (!ery_pkg::cfg_ok(CFG)) begin : g_bad_config
     $error("ery_pce_top: configuration for SIZE %0d fails its checks", SIZE);
@@ -84,7 +85,7 @@ module ery_pce_top #(
 
   ery_pkg::reg_cfg_t                                reg_cfg;
   ery_pkg::reg_status_t                             reg_status;
-  ery_pkg::lane_events_t [                     1:0] lane_events;
+  ery_pkg::lane_events_t [               LANES-1:0] lane_events;
   logic                                             cmd_doorbell;
   logic                                             cpl_doorbell;
 
@@ -113,15 +114,20 @@ module ery_pce_top #(
   logic                                             tok_commit;
   logic                                             tok_rollback;
 
-  logic                                             tok_valid;
-  ery_pkg::token_t                                  tok_head;
-  logic                                             tok_pop;
-  logic                                             init_done;
-  ery_pkg::slot_t                                   lane_slot;
-  logic                                             res_credit_return;
-  logic                                             exit_valid;
-  ery_pkg::token_exit_t                             exit_token;
-  logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask;
+  logic                  [               LANES-1:0] init_done;
+  logic                                             all_init_done;
+  logic                  [               LANES-1:0] lane_tok_space;
+  logic                  [               LANES-1:0] exit_valid;
+  ery_pkg::token_exit_t  [               LANES-1:0] exit_token;
+  logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask           [LANES];
+
+  logic                  [               LANES-1:0] key_tvalid;
+  logic                  [               LANES-1:0] key_tready_held;
+  logic                  [      ery_pkg::KEY_W-1:0] key_tdata           [LANES];
+  logic                  [                    29:0] key_tuser           [LANES];
+  logic                  [               LANES-1:0] res_tvalid_held;
+  logic                  [               LANES-1:0] res_tready;
+  logic                  [   ery_pkg::RESULT_W-1:0] res_tdata           [LANES];
 
   logic                                             s_axil_awready_held;
   logic                                             s_axil_wready_held;
@@ -133,9 +139,6 @@ module ery_pce_top #(
   logic                                             m_axi_awvalid_held;
   logic                                             m_axi_wvalid_held;
   logic                                             m_axi_bready_held;
-  logic                                             s0_key_tready_held;
-  logic                                             m0_res_tvalid_held;
-  logic                                             unused_lane1;
   logic                                             unused_exit;
   logic                                             unused_status;
 
@@ -180,20 +183,22 @@ module ery_pce_top #(
   );
 
   // register status
+  // both lanes initialize in lockstep from one reset, and the block counts as initialized once
+  // both are done
+  assign all_init_done = &init_done;
+
   always_comb begin
     reg_status = '0;
-    reg_status.init_done = init_done;
+    reg_status.init_done = all_init_done;
     reg_status.cmd_head = cmd_head;
     reg_status.cpl_tail = cpl_tail;
     reg_status.cpl_written = cpl_written;
     reg_status.cmd_rejected = cmd_rejected;
     reg_status.cmd_completed = cpl_written;
     reg_status.cmd_idle = fetch_idle && parse_idle && cpl_idle;
-    reg_status.live_mask0 = live_mask;
-    reg_status.live_mask1 = ery_pkg::live_mask_reset(CFG);
+    reg_status.live_mask0 = live_mask[0];
+    reg_status.live_mask1 = live_mask[1];
   end
-
-  assign lane_events[1] = '0;
 
   // command fetch
   ery_cmd_fetch #(
@@ -202,7 +207,7 @@ module ery_pce_top #(
       .clk          (clk),
       .rst_n        (rst_n_sync),
       .reg_cfg      (reg_cfg),
-      .init_done    (init_done),
+      .init_done    (all_init_done),
       .cpl_credit   (cpl_credit),
       .cpl_accepted (cpl_accepted),
       .m_axi_arid   (m_axi_arid),
@@ -291,61 +296,81 @@ module ery_pce_top #(
       .idle           (cpl_idle)
   );
 
-  // lane 0 tokens
-  ery_token_fifo #(
-      .CFG(CFG)
-  ) u_tokens0 (
-      .clk       (clk),
-      .rst_n     (rst_n_sync),
-      .push_valid(tok_push),
-      .push_token(tok_token),
-      .push_ready(tok_space),
-      .commit    (tok_commit),
-      .rollback  (tok_rollback),
-      .head_valid(tok_valid),
-      .head      (tok_head),
-      .pop       (tok_pop)
-  );
+  // token fifo pair
+  // the parser sees space only when both fifos have it, so every token lands in both lanes in
+  // the same cycle, and commit and rollback act on both together
+  assign tok_space = &lane_tok_space;
 
-  // lane 0 admission
-  ery_admit #(
-      .CFG(CFG)
-  ) u_admit0 (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .s_key_tvalid     (s0_key_tvalid),
-      .s_key_tready     (s0_key_tready_held),
-      .s_key_tdata      (s0_key_tdata),
-      .s_key_tuser      (s0_key_tuser),
-      .tok_valid        (tok_valid),
-      .tok_head         (tok_head),
-      .tok_pop          (tok_pop),
-      .res_credit_return(res_credit_return),
-      .token_share      (reg_cfg.token_share),
-      .init_done        (init_done),
-      .slot_out         (lane_slot)
-  );
+  // lane ports
+  assign key_tvalid = {s1_key_tvalid, s0_key_tvalid};
+  assign key_tdata[0] = s0_key_tdata;
+  assign key_tdata[1] = s1_key_tdata;
+  assign key_tuser[0] = s0_key_tuser;
+  assign key_tuser[1] = s1_key_tuser;
+  assign res_tready = {m1_res_tready, m0_res_tready};
+  assign m0_res_tdata = res_tdata[0];
+  assign m1_res_tdata = res_tdata[1];
 
-  // lane 0 pipeline
-  ery_lane #(
-      .CFG(CFG)
-  ) u_lane0 (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .slot_i           (lane_slot),
-      .m_res_tvalid     (m0_res_tvalid_held),
-      .m_res_tready     (m0_res_tready),
-      .m_res_tdata      (m0_res_tdata),
-      .res_credit_return(res_credit_return),
-      .exit_valid       (exit_valid),
-      .exit_o           (exit_token),
-      .live_mask_o      (live_mask),
-      .events_o         (lane_events[0])
-  );
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic            tok_valid;
+    ery_pkg::token_t tok_head;
+    logic            tok_pop;
+    ery_pkg::slot_t  lane_slot;
+    logic            res_credit_return;
 
-  // lane 1 is not built
-  // its key input never becomes ready and its result output never becomes valid, so the lane 1
-  // inputs are left unread on purpose
+    // tokens
+    ery_token_fifo #(
+        .CFG(CFG)
+    ) u_tokens (
+        .clk       (clk),
+        .rst_n     (rst_n_sync),
+        .push_valid(tok_push),
+        .push_token(tok_token),
+        .push_ready(lane_tok_space[lane]),
+        .commit    (tok_commit),
+        .rollback  (tok_rollback),
+        .head_valid(tok_valid),
+        .head      (tok_head),
+        .pop       (tok_pop)
+    );
+
+    // admission
+    ery_admit #(
+        .CFG(CFG)
+    ) u_admit (
+        .clk              (clk),
+        .rst_n            (rst_n_sync),
+        .s_key_tvalid     (key_tvalid[lane]),
+        .s_key_tready     (key_tready_held[lane]),
+        .s_key_tdata      (key_tdata[lane]),
+        .s_key_tuser      (key_tuser[lane]),
+        .tok_valid        (tok_valid),
+        .tok_head         (tok_head),
+        .tok_pop          (tok_pop),
+        .res_credit_return(res_credit_return),
+        .token_share      (reg_cfg.token_share),
+        .init_done        (init_done[lane]),
+        .slot_out         (lane_slot)
+    );
+
+    // pipeline
+    ery_lane #(
+        .CFG(CFG)
+    ) u_lane (
+        .clk              (clk),
+        .rst_n            (rst_n_sync),
+        .slot_i           (lane_slot),
+        .m_res_tvalid     (res_tvalid_held[lane]),
+        .m_res_tready     (res_tready[lane]),
+        .m_res_tdata      (res_tdata[lane]),
+        .res_credit_return(res_credit_return),
+        .exit_valid       (exit_valid[lane]),
+        .exit_o           (exit_token[lane]),
+        .live_mask_o      (live_mask[lane]),
+        .events_o         (lane_events[lane])
+    );
+  end
+
   // port handshakes
   // every valid and ready leaving the block is gated with the reset level, so that no port
   // handshakes while reset is held, even before the first clock edge has cleared the flops
@@ -359,13 +384,10 @@ module ery_pce_top #(
   assign m_axi_awvalid = m_axi_awvalid_held && rst_n_sync;
   assign m_axi_wvalid = m_axi_wvalid_held && rst_n_sync;
   assign m_axi_bready = m_axi_bready_held && rst_n_sync;
-  assign s0_key_tready = s0_key_tready_held && rst_n_sync;
-  assign m0_res_tvalid = m0_res_tvalid_held && rst_n_sync;
-
-  assign s1_key_tready = 1'b0;
-  assign m1_res_tvalid = 1'b0;
-  assign m1_res_tdata = '0;
-  assign unused_lane1 = ^{s1_key_tvalid, s1_key_tdata, s1_key_tuser, m1_res_tready};
+  assign s0_key_tready = key_tready_held[0] && rst_n_sync;
+  assign s1_key_tready = key_tready_held[1] && rst_n_sync;
+  assign m0_res_tvalid = res_tvalid_held[0] && rst_n_sync;
+  assign m1_res_tvalid = res_tvalid_held[1] && rst_n_sync;
 
   // the parser rejects fence, read and flush commands in this build, so no token exits yet
   assign unused_exit = ^{exit_valid, exit_token};
@@ -373,5 +395,13 @@ module ery_pce_top #(
   // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
   // completion write error has no status field yet
   assign unused_status = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
+
+`ifndef SYNTHESIS
+  tokens_enter_both_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) tok_push |-> &lane_tok_space);
+
+  lanes_initialize_together :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) init_done[0] == init_done[1]);
+`endif
 
 endmodule
