@@ -21,8 +21,8 @@ def validator_cases():
     rule = Rule(5, Key(src_port=0x5000), Lengths(src_port=4))
     cases = [
         ("nop", nop(), False, S.OK),
-        ("nop chained", Command(Opcode.NOP, chain=1), False, S.NOT_SUPPORTED),
-        ("chain before reserved", _with(Command(Opcode.NOP, chain=1), 0, 9), False, S.NOT_SUPPORTED),
+        ("nop chained", Command(Opcode.NOP, chain=1), False, S.BAD_BATCH),
+        ("reserved before chain", _with(Command(Opcode.NOP, chain=1), 0, 9), False, S.RESERVED),
         ("nop reserved dw0", _with(nop(), 0, 9), False, S.RESERVED),
         ("nop tree field", Command(Opcode.NOP, tree=1), False, S.RESERVED),
         ("undefined opcode", Command(0x09), False, S.BAD_OPCODE),
@@ -32,6 +32,7 @@ def validator_cases():
         ("overflow write", ovf_write(3, OverflowEntry(1, 7, 1, 1))[0], False, S.NOT_SUPPORTED),
         ("overflow write reserved", _with(ovf_write(3, OverflowEntry(1, 7, 1, 1))[0], 1, 0), False,
          S.NOT_SUPPORTED),
+        ("overflow write chained", ovf_write(3, OverflowEntry(1, 7, 1, 1), chain=1)[0], False, S.NOT_SUPPORTED),
         ("root split", node_write(0, 0, 0, split), False, S.OK),
         ("node slot field", Command(Opcode.NODE_WR, slot=1), False, S.RESERVED),
         ("node flow field", Command(Opcode.NODE_WR, flow=1), False, S.RESERVED),
@@ -78,9 +79,9 @@ def validator_cases():
         ("selected position 1", _inject(node_write(0, 0, 0, split), 2, 3, 56), True, S.BAD_INJECT),
         ("inject count 3", Command(Opcode.NODE_WR, inject_count=3), True, S.BAD_INJECT),
         ("child before inject", node_write(0, 2, 0, Node(NodeKind.LEAF, 0, 0, 40), inject=[1]), False, S.BAD_CHILD),
-        ("node chained", node_write(0, 0, 0, split, chain=1), False, S.NOT_SUPPORTED),
-        ("chain before inject", node_write(0, 0, 0, split, chain=1, inject=[1]), False, S.NOT_SUPPORTED),
-        ("chain before tree", node_write(4, 0, 0, split, chain=1), False, S.NOT_SUPPORTED),
+        ("node chained", node_write(0, 0, 0, split, chain=1), False, S.OK),
+        ("inject before chain", node_write(0, 0, 0, split, chain=1, inject=[1]), False, S.BAD_INJECT),
+        ("tree before chain", node_write(4, 0, 0, split, chain=1), False, S.BAD_TREE),
         ("slot write", slot_write(1, 31, 7, rule), False, S.OK),
         ("slot inject twice one bit", slot_write(1, 31, 7, rule, inject=[400, 400]), True, S.OK),
         ("slot clear", slot_write(1, 31, 7), False, S.OK),
@@ -101,21 +102,32 @@ def validator_cases():
         ("flow 1024 not valid", slot_write(0, 0, 0, SlotData(0, 1024)), False, S.OK),
         ("slot inject 402", slot_write(0, 0, 0, rule, inject=[402]), True, S.OK),
         ("slot inject 403", slot_write(0, 0, 0, rule, inject=[1, 403]), True, S.BAD_INJECT),
-        ("slot chained", slot_write(0, 0, 0, rule, chain=1), False, S.NOT_SUPPORTED),
-        ("fence", fence(), False, S.NOT_SUPPORTED),
-        ("fence chained", Command(Opcode.FENCE, chain=1), False, S.NOT_SUPPORTED),
-        ("map write", map_write(0b0111), False, S.NOT_SUPPORTED),
-        ("map write tree 4", map_write(0b10111), False, S.NOT_SUPPORTED),
+        ("slot chained", slot_write(0, 0, 0, rule, chain=1), False, S.OK),
+        ("fence", fence(), False, S.OK),
+        ("fence chained", Command(Opcode.FENCE, chain=1), False, S.BAD_BATCH),
+        ("fence tree field", Command(Opcode.FENCE, tree=1), False, S.RESERVED),
+        ("fence reserved before chain", _with(Command(Opcode.FENCE, chain=1), 4, 0), False, S.RESERVED),
+        ("map write", map_write(0b0111), False, S.OK),
+        ("map write chained", map_write(0b1011, chain=1), False, S.OK),
+        ("map write all trees", map_write(0b1111), False, S.OK),
+        ("map write none", map_write(0), False, S.OK),
+        ("map write tree 4", map_write(0b10111), False, S.BAD_TREE),
+        ("map write tree 8", map_write(0x100), False, S.BAD_TREE),
+        ("map write dw4 bit 9", _with(map_write(0b0111), 4, 9), False, S.RESERVED),
+        ("map write slot field", Command(**{**map_write(0b0111).__dict__, "slot": 2}), False, S.RESERVED),
+        ("reserved before map tree", _with(map_write(0x1F0), 5, 0), False, S.RESERVED),
         ("flush", flush(3), False, S.NOT_SUPPORTED),
         ("flush flow 1024", flush(1024), False, S.NOT_SUPPORTED),
+        ("flush chained", Command(Opcode.FLUSH, chain=1, flow=3), False, S.NOT_SUPPORTED),
         ("read", read(0, 1, 1, 0, 1, 0x1000), False, S.NOT_SUPPORTED),
         ("read unaligned", read(0, 1, 1, 0, 1, 0x1010), False, S.NOT_SUPPORTED),
+        ("read chained", Command(**{**read(0, 1, 1, 0, 1, 0x1000).__dict__, "chain": 1}), False, S.NOT_SUPPORTED),
     ]
     return cases
 
 
 def complete_build_cases():
-    """(name, command, inject_en, status) that differ once batches and every opcode are built."""
+    """(name, command, inject_en, status) for the complete block."""
     leaf = Node(NodeKind.LEAF, 0, 0, 3)
     return [
         ("nop chained", Command(Opcode.NOP, chain=1), False, S.BAD_BATCH),
@@ -142,12 +154,17 @@ def complete_build_cases():
 def sequence_cases():
     """(name, [(entry, bus_error)], [(cmd_id, status, opcode)]) whose outcome depends on ring order.
 
-    For the current build, in which every ring entry is a command of its own.
+    For the current build, in which every ring entry is a command of its own and batches are built.
     """
     first, second = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=11)
     mask = Command(Opcode.OVF_MASK, 12)
     leaf = node_write(0, 1, 0, Node(NodeKind.LEAF, 0, 0, 3), cmd_id=13)
     garbage = Command(0xFF, 0x77, 1, tree=15, extra=1 << 300)
+    chained_first = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=11, chain=1)[0]
+
+    def chained(cmd_id):
+        return slot_write(0, 2, cmd_id % 8, cmd_id=cmd_id, chain=1)
+
     return [
         ("overflow pair", [(first, False), (second, False)],
          [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.NOT_SUPPORTED, Opcode.OVF_MASK)]),
@@ -165,4 +182,36 @@ def sequence_cases():
          [(0, S.BUS_ERROR, 0), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
         ("bus error on overflow mask", [(first, False), (mask, True), (leaf, False)],
          [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.BUS_ERROR, 0), (13, S.OK, Opcode.NODE_WR)]),
+        ("batch of three", [(chained(20), False), (chained(21), False), (slot_write(0, 2, 0, cmd_id=22), False)],
+         [(20, S.OK, Opcode.SLOT_WR), (21, S.OK, Opcode.SLOT_WR), (22, S.OK, Opcode.SLOT_WR)]),
+        ("batch ended by a fence", [(chained(23), False), (map_write(0b0111, 24, 1), False), (fence(25), False)],
+         [(23, S.OK, Opcode.SLOT_WR), (24, S.OK, Opcode.MAP_WR), (25, S.OK, Opcode.FENCE)]),
+        ("batch ended by a nop", [(chained(26), False), (nop(27), False)],
+         [(26, S.OK, Opcode.SLOT_WR), (27, S.OK, Opcode.NOP)]),
+        ("batch failed in the middle",
+         [(chained(28), False), (slot_write(0, 32, 0, cmd_id=29, chain=1), False), (chained(30), False),
+          (leaf, False), (nop(31), False)],
+         [(28, S.BATCH_ABORTED, Opcode.SLOT_WR), (29, S.BAD_ROW, Opcode.SLOT_WR),
+          (30, S.BATCH_ABORTED, Opcode.SLOT_WR), (13, S.BATCH_ABORTED, Opcode.NODE_WR), (31, S.OK, Opcode.NOP)]),
+        ("batch failed by its last command", [(chained(32), False), (slot_write(4, 0, 0, cmd_id=33), False)],
+         [(32, S.BATCH_ABORTED, Opcode.SLOT_WR), (33, S.BAD_TREE, Opcode.SLOT_WR)]),
+        ("chained nop", [(Command(Opcode.NOP, 34, 1), False), (leaf, False)],
+         [(34, S.BAD_BATCH, Opcode.NOP), (13, S.BATCH_ABORTED, Opcode.NODE_WR)]),
+        ("chained fence", [(chained(35), False), (Command(Opcode.FENCE, 36, 1), False), (leaf, False)],
+         [(35, S.BATCH_ABORTED, Opcode.SLOT_WR), (36, S.BAD_BATCH, Opcode.FENCE),
+          (13, S.BATCH_ABORTED, Opcode.NODE_WR)]),
+        ("chained overflow write", [(chained_first, False), (second, False), (leaf, False)],
+         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.BATCH_ABORTED, Opcode.OVF_MASK), (13, S.OK, Opcode.NODE_WR)]),
+        ("bus error in a batch", [(chained(37), False), (chained(38), True), (leaf, False)],
+         [(37, S.BATCH_ABORTED, Opcode.SLOT_WR), (0, S.BUS_ERROR, 0), (13, S.OK, Opcode.NODE_WR)]),
+        ("largest batch", [(chained(40 + i), False) for i in range(15)] + [(slot_write(0, 2, 1, cmd_id=55), False)],
+         [(40 + i, S.OK, Opcode.SLOT_WR) for i in range(15)] + [(55, S.OK, Opcode.SLOT_WR)]),
+        ("batch one token too long",
+         [(chained(60 + i), False) for i in range(16)] + [(slot_write(0, 2, 1, cmd_id=76), False), (nop(77), False)],
+         [(60 + i, S.BATCH_ABORTED, Opcode.SLOT_WR) for i in range(16)]
+         + [(76, S.BATCH_TOO_LONG, Opcode.SLOT_WR), (77, S.OK, Opcode.NOP)]),
+        ("fence one token too long", [(chained(80 + i), False) for i in range(16)] + [(fence(96), False)],
+         [(80 + i, S.BATCH_ABORTED, Opcode.SLOT_WR) for i in range(16)] + [(96, S.BATCH_TOO_LONG, Opcode.FENCE)]),
+        ("nop after the largest batch", [(chained(100 + i), False) for i in range(16)] + [(nop(116), False)],
+         [(100 + i, S.OK, Opcode.SLOT_WR) for i in range(16)] + [(116, S.OK, Opcode.NOP)]),
     ]

@@ -51,7 +51,7 @@ FULL = Config(
     ovf_entries=128,
     token_fifo_depth=128,
     max_batch=64,
-    cpl_entries=64,
+    cpl_entries=128,
     cmd_buf_entries=128,
 )
 
@@ -67,7 +67,7 @@ REDUCED = Config(
     ovf_entries=16,
     token_fifo_depth=32,
     max_batch=16,
-    cpl_entries=64,
+    cpl_entries=128,
     cmd_buf_entries=128,
 )
 

@@ -82,6 +82,8 @@ class Model:
         self.strict = strict
         self.tokens = []
         self.completions = []
+        # token index of each completion whose command issued a token, else None
+        self.positions = []
         self.rejected = 0
         self._ovf_first = None
         self._previous_ovf_wr = False
@@ -125,6 +127,7 @@ class Model:
             cmd_id, opcode = command.cmd_id, command.opcode & 0x7F
         completion = Completion(cmd_id, int(status), opcode, phase)
         self.completions.append(completion)
+        self.positions.append(None)
         if status != CmdStatus.OK:
             self.rejected += 1
         return completion
@@ -139,7 +142,7 @@ class Model:
         if not self.build.batches:
             out.append(self._complete(command, status))
             if issues:
-                self.tokens.append(token_of(command, second))
+                self._issue(command, second)
             return out
 
         # a failed fetch ends the batch as if its chain flag were clear
@@ -165,9 +168,13 @@ class Model:
         for held, held_second in self._batch:
             out.append(self._complete(held, CmdStatus.OK))
             if held.opcode in TOKEN_OPCODES:
-                self.tokens.append(token_of(held, held_second))
+                self._issue(held, held_second)
         self._batch, self._batch_tokens = [], 0
         return out
+
+    def _issue(self, command, second):
+        self.positions[-1] = len(self.tokens)
+        self.tokens.append(token_of(command, second))
 
     @property
     def token_count(self):

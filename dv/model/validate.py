@@ -18,7 +18,11 @@ class Build:
     pair_overflow: bool = True
 
 
-BUILD_NOW = Build(frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR}), batches=False, pair_overflow=False)
+BUILD_NOW = Build(
+    frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.MAP_WR, Opcode.FENCE}),
+    batches=True,
+    pair_overflow=False,
+)
 BUILD_COMPLETE = Build(frozenset(Opcode) - {Opcode.OVF_MASK}, batches=True)
 
 TOKEN_OPCODES = frozenset(

@@ -107,10 +107,13 @@ class Bench:
         if cycles > 0:
             await ClockCycles(self.dut.clk, cycles)
 
-    async def wait_until(self, predicate, limit, what):
+    # returns the cycles waited, or None on a timeout when fail is False
+    async def wait_until(self, predicate, limit, what, fail=True):
         start = self.cycle
         while not predicate():
             if self.cycle - start > limit:
+                if not fail:
+                    return None
                 self.fail(f"{what} not seen within {limit} cycles")
             await RisingEdge(self.dut.clk)
         return self.cycle - start

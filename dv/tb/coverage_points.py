@@ -2,7 +2,7 @@ import yaml
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 OPCODES = list(range(0x09)) + ["other"]
-STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x10, 0x11]
+STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x10, 0x11]
 CAUSES = [0, 1, 2]
 STALLS = [1, 7, 200]
 
@@ -10,9 +10,6 @@ STALLS = [1, 7, 200]
 EXCLUDED = {
     "top.command.status": {
         0x06: "BAD_SLOT, the slot field is no wider than the eight slots of a leaf row",
-        0x0C: "BATCH_TOO_LONG, batches are absent from this build",
-        0x0D: "BATCH_ABORTED, batches are absent from this build",
-        0x0E: "BAD_BATCH, the chain flag gives NOT_SUPPORTED in this build",
         0x0F: "BAD_LANE, reads are absent from this build and the lane field is no wider than two lanes",
         0x12: "COUNT_ERROR, flushes and flow counters are absent from this build",
     },

@@ -13,7 +13,7 @@ from .bench import Bench, LevelMonitor, ResetHook, ResetLevels, TestbenchError
 from .host_mem import HostMemory
 from .oracle import HostModel
 from .ring import RingDriver
-from .scoreboard import Scoreboard, TokenLedger
+from .scoreboard import FenceLog, Scoreboard, TokenLedger
 from .stream import KeySource, ResultMonitor
 
 INIT_SLACK = 256
@@ -50,6 +50,7 @@ class EryEnv(uvm_env):
         self.seed = cocotb.RANDOM_SEED
         self.bench = Bench(self.dut)
         self.ledger = TokenLedger()
+        self.fences = FenceLog(self.bench)
         self.host = HostModel(self.cfg)
         self.bench.add(ResetHook(self.bench, self.on_block_reset))
         self.reset_levels = self.bench.add(ResetLevels(self.bench))
@@ -61,7 +62,7 @@ class EryEnv(uvm_env):
         self.scoreboards = []
         for lane in range(2):
             monitor = ResultMonitor(self.bench, lane)
-            board = Scoreboard(self.bench, lane, self.latency, self.host, self.ledger, monitor)
+            board = Scoreboard(self.bench, lane, self.latency, self.host, self.ledger, monitor, fences=self.fences)
             monitor.on_result = board.result
             source = KeySource(self.bench, lane, self._no_key, self.seed * 4 + lane, on_accept=board.expect)
             self.bench.add(source)
@@ -77,7 +78,17 @@ class EryEnv(uvm_env):
         self.analysis.connect(self.coverage.analysis_export)
         for board in self.scoreboards:
             board.coverage = self
-        self.ring.on_complete = lambda command: self.analysis.write(("command", (command.opcode, command.status)))
+        self.ring.on_complete = self.on_complete
+        self.ring.on_written = self.on_written
+
+    def on_written(self, command):
+        if command.fence:
+            self.fences.fence_written(command.position, command.written)
+
+    def on_complete(self, command):
+        if command.fence:
+            self.ledger.fence_done(command.completed, command.position)
+        self.analysis.write(("command", (command.opcode, command.status)))
 
     # coverage fan-out from the scoreboards
     def result(self, res, latency, clear):
@@ -112,6 +123,7 @@ class EryEnv(uvm_env):
         for board in self.scoreboards:
             board.flush()
         self.ledger.reset()
+        self.fences.reset()
         self.host.reset()
 
     # commands
@@ -140,7 +152,14 @@ class EryEnv(uvm_env):
 
     async def wait_commands(self, limit=None):
         limit = limit or 2000 + 200 * self.ring.outstanding
-        await self.bench.wait_until(lambda: self.ring.idle, limit, "completion of every command")
+        ring = self.ring
+        if await self.bench.wait_until(lambda: ring.idle, limit, "completion of every command", fail=False) is None:
+            head = ring.expected[0] if ring.expected else None
+            waiting = f"the next is id {head.cmd_id:#06x} opcode {head.opcode:#x}" if head else "none waits"
+            self.bench.fail(f"completion of every command not seen within {limit} cycles: "
+                            f"{len(ring.expected)} completions outstanding, {waiting}, "
+                            f"{ring.written} written and {ring.completed} read since reset, "
+                            f"{len(ring.pending)} entries not yet in the ring")
 
     # traffic
 
@@ -149,7 +168,8 @@ class EryEnv(uvm_env):
             source.stop()
         limit = limit or 4000
         await self.bench.wait_until(
-            lambda: self.sources[0].idle and self.scoreboards[0].outstanding == 0 and self.ring.idle,
+            lambda: all(source.idle for source in self.sources)
+            and all(board.outstanding == 0 for board in self.scoreboards) and self.ring.idle,
             limit, "drain of keys and commands")
 
     async def probe(self, key, lane=0, limit=2000):
@@ -159,21 +179,17 @@ class EryEnv(uvm_env):
         await self.bench.wait_until(lambda: board.results > before, limit, "probe key result")
         return board.last_result
 
-    # every committed token must have been admitted once the lane has gone quiet
+    # every committed token must have been admitted in both lanes once they have gone quiet
     async def check_final_stamp(self, key=Key(), settle=None):
         await self.bench.wait(settle or 2 * self.cfg.token_fifo_depth + 64)
-        record, res, _ = await self.probe(key)
         expected = self.ring.expected_tokens()
-        if res.stamp != expected:
-            self.bench.fail(f"probe stamp {res.stamp}, {expected} tokens were committed")
-        return res
-
-    def check_lane1_idle(self):
-        source = self.sources[1]
-        if source.stats.accepted:
-            self.bench.fail(f"lane 1 accepted {source.stats.accepted} keys, lane 1 is not built")
-        if self.monitors[1].count:
-            self.bench.fail(f"lane 1 returned {self.monitors[1].count} results, lane 1 is not built")
+        results = []
+        for lane in range(2):
+            record, res, _ = await self.probe(key, lane)
+            if res.stamp != expected:
+                self.bench.fail(f"lane {lane} probe stamp {res.stamp}, {expected} tokens were committed")
+            results.append(res)
+        return results[0]
 
     async def read_counter(self, lane, name):
         return await self.regs.read(regmap.lane_counter(lane, name))
@@ -190,11 +206,10 @@ class EryTest(uvm_test):
         env = self.env
         self.bench = env.bench
         await env.start(self.budget)
-        env.sources[1].push(Key())
         await self.scenario(env)
         for board in env.scoreboards:
             board.check_answers()
-        env.check_lane1_idle()
+        env.fences.check_pairs(env.scoreboards)
         self.report(env)
         self.drop_objection()
 
@@ -203,11 +218,13 @@ class EryTest(uvm_test):
 
     def report(self, env):
         coverage_points.report(self.logger.debug, os.environ.get("ERY_COVERAGE_FILE", "coverage_top.yml"))
-        board = env.scoreboards[0]
-        latency = board.latencies
-        self.logger.info(
-            "lane 0: %d results (%d miss, %d hit, %d error), latency checked on %d, "
-            "after a stall on %d, latencies seen %s; %d commands; %d cycles",
-            board.results, board.answers.get(0, 0), board.answers.get(1, 0), board.answers.get(2, 0),
-            latency.checked, latency.stalled, sorted(latency.values.items()),
-            len(env.ring.history), env.bench.cycle)
+        for board in env.scoreboards:
+            latency = board.latencies
+            self.logger.info(
+                "lane %d: %d results (%d miss, %d hit, %d error), latency checked on %d, "
+                "after a stall on %d, latencies seen %s",
+                board.lane, board.results, board.answers.get(0, 0), board.answers.get(1, 0),
+                board.answers.get(2, 0), latency.checked, latency.stalled, sorted(latency.values.items()))
+        self.logger.info("%d commands, %d fences, %d fence pairs checked; %d cycles",
+                         len(env.ring.history), len(env.fences.positions), env.fences.checked_pairs,
+                         env.bench.cycle)

@@ -19,10 +19,12 @@ class HostModel:
     def tokens(self):
         return len(self.model.tokens)
 
+    # the token index of each completion whose command issued a token, else None
     def submit(self, raw, bus_error=False):
         before = len(self.model.tokens)
         completions = self.model.submit(raw, bus_error=bus_error)
-        return completions, len(self.model.tokens) - before
+        positions = self.model.positions[len(self.model.positions) - len(completions):]
+        return completions, len(self.model.tokens) - before, positions
 
     def answer(self, key, stamp, lane=0):
         return self.model.expect(key, stamp, lane).verdict()

@@ -9,6 +9,7 @@ from .bench import Agent
 CMD_BYTES = 64
 CPL_BYTES = 16
 OPCODE_OVF_MASK = 0x04
+OPCODE_FENCE = 0x06
 
 
 @dataclass
@@ -27,6 +28,8 @@ class Entry:
 class Expected:
     completion: object
     seq: int
+    position: object = None
+    written: int = -1
     completed: int = -1
 
     @property
@@ -40,6 +43,10 @@ class Expected:
     @property
     def cmd_id(self):
         return self.completion.cmd_id
+
+    @property
+    def fence(self):
+        return self.opcode == OPCODE_FENCE and self.status == 0
 
 
 # Every entry goes through the model in ring order, which gives the completions it resolves and the
@@ -66,6 +73,7 @@ class RingDriver(Agent):
         self.seq = 0
         self.history = []
         self.on_complete = None
+        self.on_written = None
         self.enabled = False
         self._reset_state()
         mem.read_checks.append(self._check_fetch)
@@ -85,6 +93,7 @@ class RingDriver(Agent):
         self.head_access = None
         self.consumed_since_head = 0
         self.completed = 0
+        self.written = 0
 
     @property
     def cmd_size(self):
@@ -141,12 +150,12 @@ class RingDriver(Agent):
             raw[3] = self.next_id >> 8
             self.next_id = (self.next_id + 1) & 0xFFFF
         raw = bytes(raw)
-        completions, tokens = self.host_model.submit(raw, bus_error=bool(error_beats))
+        completions, tokens, positions = self.host_model.submit(raw, bus_error=bool(error_beats))
         entry = Entry(raw, self.seq, raw[2] | raw[3] << 8, raw[0], tokens, tuple(error_beats))
         self.seq += 1
         self.pending.append(entry)
-        for completion in completions:
-            expected = Expected(completion, entry.seq)
+        for completion, position in zip(completions, positions):
+            expected = Expected(completion, entry.seq, position)
             self.expected.append(expected)
             self.history.append(expected)
         return entry
@@ -241,6 +250,8 @@ class RingDriver(Agent):
                 self.status_mismatches.append(message)
             if any(entry[4:]):
                 self.fail(f"{where}: packets and bytes fields are not zero")
+            if expected.written < 0:
+                self.fail(f"{where}: found in host memory but its write was not seen")
             expected.completed = self.bench.cycle
             self.completed += 1
             while self.inflight and self.inflight[0].seq <= expected.seq:
@@ -276,3 +287,13 @@ class RingDriver(Agent):
             self.fail(f"completion written at index {index} while the ring was full "
                       f"(CPL_HEAD {self.cpl_head_reg})")
         self.cpl_write_index = (self.cpl_write_index + 1) % self.cpl_size
+
+        # writes come in ring order, and those not yet polled are still at the front of `expected`
+        waiting = self.written - self.completed
+        if waiting >= len(self.expected):
+            self.fail(f"completion written at index {index} with no command waiting for it")
+        expected = self.expected[waiting]
+        expected.written = self.bench.cycle
+        self.written += 1
+        if self.on_written is not None:
+            self.on_written(expected)

@@ -1,4 +1,4 @@
-from bisect import bisect_right
+from bisect import bisect_left, bisect_right
 from collections import deque
 
 from dv.model.formats import Result
@@ -7,26 +7,78 @@ STATUS_HIT = 1
 STATUS_NAMES = {0: "miss", 1: "hit", 2: "error", 3: "never"}
 
 
-# A key accepted in cycle t can carry a stamp no higher than the tokens doorbelled before t.
+# A key accepted in cycle t can carry a stamp no higher than the tokens doorbelled before t, and no lower
+# than the position of a fence whose completion the host had seen before t, plus one.
 class TokenLedger:
     def __init__(self):
         self.cycles = []
         self.totals = []
         self.total = 0
+        self.fence_cycles = []
+        self.fence_floors = []
 
     def doorbell(self, cycle, tokens):
         self.total += tokens
         self.cycles.append(cycle)
         self.totals.append(self.total)
 
+    def fence_done(self, cycle, position):
+        self.fence_cycles.append(cycle)
+        self.fence_floors.append(position + 1)
+
     def bound(self, cycle):
         index = bisect_right(self.cycles, cycle - 1)
         return self.totals[index - 1] if index else 0
+
+    def floor(self, cycle):
+        index = bisect_right(self.fence_cycles, cycle - 1)
+        return self.fence_floors[index - 1] if index else 0
 
     def reset(self):
         self.cycles.clear()
         self.totals.clear()
         self.total = 0
+        self.fence_cycles.clear()
+        self.fence_floors.clear()
+
+
+# Fences in ring order with their token positions and completion write cycles. A result whose stamp is
+# at or below a fence's position must be accepted before that fence's completion is written. Because
+# a second fence is held until the open one completes, every result ahead of a fence must also be
+# accepted before any key behind the next fence is admitted, in either lane.
+class FenceLog:
+    def __init__(self, bench):
+        self.bench = bench
+        self.positions = []
+        self.written = []
+        self.checked_pairs = 0
+
+    def reset(self):
+        self.positions.clear()
+        self.written.clear()
+
+    def fence_written(self, position, cycle):
+        if self.positions and position <= self.positions[-1]:
+            self.bench.fail(f"fence at token {position} completed after the fence at token {self.positions[-1]}")
+        self.positions.append(position)
+        self.written.append(cycle)
+
+    def check_result(self, lane, where, stamp, handshake):
+        index = bisect_left(self.positions, stamp)
+        if index < len(self.positions) and self.written[index] <= handshake:
+            self.bench.fail(f"lane {lane} {where}: result at stamp {stamp} accepted in cycle {handshake}, "
+                            f"after the completion of the fence at token {self.positions[index]} was written "
+                            f"in cycle {self.written[index]}")
+
+    def check_pairs(self, boards):
+        for first, second in zip(self.positions, self.positions[1:]):
+            last_ahead = max((board.last_handshake_at_or_below(first) for board in boards), default=-1)
+            behind = [cycle for cycle in (board.first_accept_above(second) for board in boards) if cycle is not None]
+            if behind and last_ahead >= min(behind) + 2:
+                self.bench.fail(f"a key behind the fence at token {second} was accepted in cycle {min(behind)}, "
+                                f"but a result ahead of the open fence at token {first} was accepted only in "
+                                f"cycle {last_ahead}")
+            self.checked_pairs += 1
 
 
 class LatencyLog:
@@ -48,7 +100,7 @@ class LatencyLog:
 class Scoreboard:
     batch = 128
 
-    def __init__(self, bench, lane, latency, oracle, ledger, monitor=None, coverage=None):
+    def __init__(self, bench, lane, latency, oracle, ledger, monitor=None, coverage=None, fences=None):
         self.bench = bench
         self.lane = lane
         self.latency = latency
@@ -65,6 +117,11 @@ class Scoreboard:
         self.latencies = LatencyLog()
         self.last_result = None
         self.stamps = []
+        self.fences = fences
+        # accepted cycle, handshake cycle and stamp of every result since reset, for the fence checks
+        self.accepted_log = []
+        self.handshake_log = []
+        self.stamp_log = []
         # a test that sets this to a list gets every result for checks of its own
         self.kept = None
 
@@ -79,6 +136,17 @@ class Scoreboard:
         self.check_answers()
         self.expected.clear()
         self.last_stamp = 0
+        self.accepted_log.clear()
+        self.handshake_log.clear()
+        self.stamp_log.clear()
+
+    def last_handshake_at_or_below(self, stamp):
+        index = bisect_right(self.stamp_log, stamp)
+        return self.handshake_log[index - 1] if index else -1
+
+    def first_accept_above(self, stamp):
+        index = bisect_right(self.stamp_log, stamp)
+        return self.accepted_log[index] if index < len(self.accepted_log) else None
 
     @property
     def outstanding(self):
@@ -102,7 +170,15 @@ class Scoreboard:
         bound = self.ledger.bound(record.accepted)
         if res.stamp > bound:
             self.fail(f"{where}: stamp {res.stamp} but only {bound} tokens were doorbelled")
+        floor = self.ledger.floor(record.accepted)
+        if res.stamp < floor:
+            self.fail(f"{where}: stamp {res.stamp}, but a fence at token {floor - 1} had completed before")
+        if self.fences is not None:
+            self.fences.check_result(self.lane, where, res.stamp, handshake_cycle)
         self.last_stamp = res.stamp
+        self.accepted_log.append(record.accepted)
+        self.handshake_log.append(handshake_cycle)
+        self.stamp_log.append(res.stamp)
 
         latency = first_cycle - record.accepted
         clear = self.monitor is None or not self.monitor.stalled_between(

@@ -26,6 +26,7 @@ class KeyRecord:
 class KeyStats:
     generated: int = 0
     accepted: int = 0
+    peak: int = 0
     dropped: list = field(default_factory=list)
 
     @property
@@ -101,6 +102,7 @@ class KeySource(Agent):
                 self.stats.dropped.append((self.cycle, key))
             else:
                 self.push(key, length)
+                self.stats.peak = max(self.stats.peak, len(self.buffer))
         if self.buffer:
             head = self.buffer[0]
             self.tdata.set(head.word)
