@@ -10,15 +10,21 @@ written from the interface specification. The tree builder in ``dv/builder``
 turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule
 sets and keys inside, beside and outside their rules.
 
-Every top-level test checks each result as it arrives. Results must come in key order with the key's
-tag, with a stamp that never falls and never exceeds the tokens rung in before the key, with exactly
-LAT cycles of latency when no output stall fell in the key's flight and never less otherwise, and with
-the status, cause and flow index that the model gives for the key at its stamp. Completions must come in ring order
-with the command id, opcode and status that the model gives. Monitors on every port check the
-handshakes and the bursts, and every valid and ready output of the top must be low in every cycle
-held in reset. Each test ends with a probe key,
-whose stamp must equal the number of committed tokens, and checks that lane 1, absent from this build,
-has accepted no key and returned no result.
+Every top-level test checks each result of both lanes as it arrives. Results must come in key order
+with the key's tag, with exactly LAT cycles of latency when no output stall fell in the key's flight and
+never less otherwise, and with the status, cause and flow index that the model gives for the key at its
+stamp. Both lanes are answered from one token sequence, so a lane that applied other writes, or the same
+writes in another order, gives a wrong answer at some stamp. A stamp must never fall and must never
+exceed the tokens rung in before the key. It must also be above the position of every fence whose
+completion the host had read before the key was accepted.
+
+Completions must come in ring order with the command id, opcode and status that the model gives. The
+testbench records the token position of every fence and the cycle in which its completion is written.
+No result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at
+most one fence is open, every result ahead of a fence must also be accepted before any key behind the
+next fence is admitted. Monitors on every port check the handshakes and the bursts, and every valid and
+ready output of the top must be low in every cycle held in reset. Each test ends with a probe key in
+each lane, whose stamp must equal the number of committed tokens.
 
 Suites
 ------
@@ -26,8 +32,8 @@ Suites
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
 given).
 
-The two top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT`` and
-``top_full_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+The three top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
+``top_full_RANDOM_INIT`` and ``update_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
 value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
 shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
 so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
@@ -47,6 +53,10 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_pce_top``
      - full
      - ``dv/tests/test_top_full.py``
+   * - ``update``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_update.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -55,6 +65,10 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_leaf_stage_tb``
      - reduced
      - ``dv/unit/test_leaf_stage.py``
+   * - ``ram``
+     - ``ery_ram_tb``
+     - both
+     - ``dv/unit/test_ram.py``
 
 Existing tests
 --------------
@@ -106,20 +120,21 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model
    * - ``top``
      - ``UpdatesUnderTrafficTest``
-     - inserts, leaf splits, deletes and flow rewrites in service, each kind at least once, over 4,000
-       keys
-     - half of a firewall set installed, then 320 updates from the builder while a key enters in every
-       cycle, 40 % of the keys near the rules just changed
+     - inserts, leaf splits, deletes and flow rewrites in service, each kind at least once, and rebuilds
+       into the spare with their tree-map swap where an insert needs one, over 4,000 keys
+     - half of a firewall set installed, then 320 updates from the builder while a key enters lane 0 in
+       every cycle and lane 1 in half of them, 40 % of the keys near the rules just changed
      - model, at each key's stamp
    * - ``top``
      - ``ValidationTest``
      - status of every malformed case and no side effect, CMD_COUNT, CMD_ERRORS, IRQ_STATUS and ``irq``
-     - malformed commands aimed at an installed rule, with NOPs between, keys in every cycle
+     - malformed commands aimed at an installed rule, tree-map writes that would take its tree out of
+       service and fences with reserved bits, with NOPs between, keys in every cycle of both lanes
      - validator of the model
    * - ``top``
      - ``NotSupportedTest``
-     - NOT_SUPPORTED for the opcodes and the chain flag that this build lacks, ahead of RESERVED
-     - MAP_WR, FENCE, READ, FLUSH, chained NOP and writes, a FENCE with a reserved bit set
+     - NOT_SUPPORTED for READ and FLUSH, ahead of RESERVED and BAD_FLOW
+     - node, leaf and lane 1 reads, a read with a reserved bit, flushes of a good and of a bad flow index
      - validator of the model
    * - ``top``
      - ``NotSupportedOverflowTest``
@@ -184,16 +199,18 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - LAT, model
    * - ``top``
      - ``MidTrafficResetTest``
-     - reset in mid-traffic, a register access, doorbell and key in the first cycle after the release,
-       no key or fetch before ``init_done``, registers back at their reset values
-     - 400 writes submitted and keys in every cycle, reset for 12 cycles, STATUS polled after the
-       release
+     - reset in mid-traffic with keys in flight in both lanes, a register access, doorbell and a key
+       on each key input in the first cycle after the release, no key of either lane or fetch before
+       ``init_done``, registers back at their reset values
+     - 400 writes submitted and keys in every cycle of both lanes, reset for 12 cycles, STATUS polled
+       after the release
      - register map of the model, model
    * - ``top``
      - ``SaturatedUpdatesTest``
-     - at least seven keys in eight cycles with updates saturated, measured
-     - keys in every cycle and 60 writes kept outstanding, over 8,000 cycles
-     - the specification's target
+     - at least seven keys in eight cycles in each lane with updates saturated, measured
+     - keys in every cycle of both lanes and 60 flow rewrites of installed rules kept outstanding, over
+       8,000 cycles
+     - the specification's target, model
    * - ``top``
      - ``TokenBurstTest``
      - tokens queued behind saturated keys enter back to back once keys stop, with none lost,
@@ -203,13 +220,30 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model at each key's stamp, and the token count between the keys around each gap
    * - ``top``
      - ``WriteRateTest``
-     - at least one table write every 5.75 cycles and no key dropped, measured
-     - keys at 297.6 Mpps, a 256-entry command ring kept full, 256 cycles of host read latency
-     - the specification's target
+     - at least one table write every 5.75 cycles in each lane, and no key dropped by the key source,
+       whose queue holds 64 keys, measured
+     - keys at 297.6 Mpps on both lanes, a 256-entry command ring kept full of flow rewrites of
+       installed rules, 256 cycles of host read latency
+     - the specification's target, model
+   * - ``top``
+     - ``LaneDriftTest``
+     - one lane ahead of the other by at least half the token FIFO depth, both by LANE_TOKENS and by the
+       stamps of keys accepted in one cycle, every key answered at its stamp in its own lane, fences
+       completing after the stalled results
+     - keys in every cycle of both lanes, 60 flow rewrites kept outstanding with a FENCE after every
+       120, and one lane's output stalled for 660 of every 860 cycles, three times per lane
+     - model, fence rules
+   * - ``top``
+     - ``StampWrapTest``
+     - stamps past 65,536, LANE_TOKENS of both lanes rising by exactly the tokens issued while both
+       outputs are stalled, keys held in flight through the stall
+     - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
+       live, which holds a copy of the keys' rule under another flow index, then keys on that rule
+     - model, conflict at the final stamp
    * - ``top_full``
      - ``FullSizeLatencyTest``
-     - LATENCY, CONFIG0 and CONFIG1 at full size, every key at exactly LAT, LAT at most 48
-     - the ten-rule example at full size
+     - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
+     - the ten-rule example at full size on both lanes, with 40 flow rewrites while the keys run
      - configuration, model, the specification's limit
    * - ``cmd_parse``
      - ``validation_rules_in_order``
@@ -281,13 +315,23 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - init and a fresh stream after a reset behaving as from the start
      - reset in the middle of a stream
      - leaf function of the model
+   * - ``ram``
+     - ``macro_choice_and_tiling``
+     - the macro that each RAM wrapper above the flop limit is tiled from, and its tile count
+     - the block's array shapes at both sizes and some beside them
+     - the selection rule, computed from the macro names
+   * - ``ram``
+     - ``words_read_back``
+     - random words written to every shape and read back, first and last rows included
+     - random rows and data
+     - the words written
 
 Planned tests
 -------------
 
 Each row of the design review that has no covering test, each counterexample of the protocol models and
 each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
-by ``BackpressureTest``. The corner cases of a move between trees and of a double-bit error on a key's
+by ``BackpressureTest`` and row 7 by ``StampWrapTest``. The corner cases of a move between trees and of a double-bit error on a key's
 leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a leaf split under traffic by
 ``LeafSplitUnderTrafficTest`` except in its batch form. The rules that decide each outcome are stated in the interface specification,
 mostly under Ordering and Completions. A test that waits for nothing can be written for this build.
@@ -345,11 +389,6 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
        same row index in another RAM. The log holds one entry for the hot row with its repeat count, and
        the single error is corrected.
      - scrubber, error log
-   * - ``StampWrapTest``
-     - review row 7
-     - more than 65,536 tokens admitted during one output stall, then keys. Every stamp counts all the
-       tokens before its key.
-     - nothing (tree-map write for the swap of the review case)
    * - ``FlowReuseTest``
      - review row 8
      - hits on a flow, its delete, FLUSH, a new rule under the same index and more hits. The flush
@@ -473,7 +512,7 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - 0x00 to 0x08, and other
      - every completion
    * - ``top.command.status``
-     - 0x00 to 0x05, 0x07 to 0x0B, 0x10 and 0x11
+     - 0x00 to 0x05, 0x07 to 0x0E, 0x10 and 0x11
      - every completion
    * - ``top.output.stall``
      - 1, 7 and 200 cycles, and other
@@ -482,8 +521,7 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
 
-The statuses BAD_SLOT, BATCH_TOO_LONG, BATCH_ABORTED, BAD_BATCH, BAD_LANE and COUNT_ERROR and cause 3
-cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
+The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
 each of them with the reason.
 
 Mutation testing

@@ -244,21 +244,22 @@ class UpdatesUnderTrafficTest(EryTest):
         source = env.sources[0]
         source.make_key = keys
         source.saturate = True
+        env.sources[1].make_key = keys
+        env.sources[1].rate = 0.5
 
-        counts = {"insert": 0, "split": 0, "delete": 0, "rewrite": 0, "refused": 0}
+        counts = {"insert": 0, "split": 0, "rebuild": 0, "delete": 0, "rewrite": 0, "refused": 0}
         touched = []
         for step in range(320):
             choice = rng.random()
             if choice < 0.5 and rest:
                 rule = rest.pop()
-                # a rebuild swaps trees with MAP_WR, which this build rejects, so the builder is rolled back
                 saved = copy.deepcopy(builder)
                 update = builder.insert(rule)
-                if not update.ok or any(c.opcode == Opcode.MAP_WR for c in update.commands):
+                if not update.ok:
                     builder = saved
                     counts["refused"] += 1
                     continue
-                counts["split" if update.how == "leaf split" else "insert"] += 1
+                counts[{"leaf split": "split", "rebuild": "rebuild"}.get(update.how, "insert")] += 1
                 installed.append(rule)
                 commands = update.commands
                 touched.append(rule)
@@ -354,27 +355,30 @@ def malformed_commands(cfg, target):
 
     add(node_write(tree, 0, 0, Node(NodeKind.LEAF, 9, 0, 0)), CmdStatus.BAD_NODE)
     add(node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 5, 0)), CmdStatus.BAD_NODE)
+
+    # a tree-map write applied by mistake would take the tree of the target out of service
+    live_without_target = cfg.reset_live_mask & ~(1 << tree)
+    add(map_write(live_without_target | 1 << cfg.trees), CmdStatus.BAD_TREE)
+    add(map_write(live_without_target | 0x100), CmdStatus.BAD_TREE)
+    add(map_write(live_without_target), CmdStatus.RESERVED, extra=1 << (4 * 32 + 9))
+    add(map_write(live_without_target), CmdStatus.RESERVED, extra=1 << (1 * 32))
+    add(fence(), CmdStatus.RESERVED, extra=1 << (2 * 32))
+    add(fence(), CmdStatus.RESERVED, extra=1 << (4 * 32 + 31))
     return cases
 
 
 def unsupported_commands(cfg, target):
     tree, row, slot = target
-    rule = Rule(5, Key(src_port=0x1234), Lengths(src_port=16))
-    chained_slot = slot_write(tree, row, slot, rule, chain=1)
-    chained_node = node_write(tree, 0, 0, Node(NodeKind.LEAF, 0, 0, 0), chain=1)
-    chained_nop = nop()
-    chained_nop.chain = 1
-    reserved_fence = fence()
-    reserved_fence.extra = 1 << 40
+    reserved_read = read(tree, 1, 0, 0, 1, 0x80000)
+    reserved_read.extra = 1 << (3 * 32)
+    bad_flush = flush(cfg.flows)
+    bad_flush.extra = 1 << 40
     return [
-        (chained_nop, CmdStatus.NOT_SUPPORTED),
-        (reserved_fence, CmdStatus.NOT_SUPPORTED),
-        (map_write(cfg.reset_live_mask ^ 1), CmdStatus.NOT_SUPPORTED),
-        (fence(), CmdStatus.NOT_SUPPORTED),
         (read(tree, 0, 0, 0, 0, 0x80000), CmdStatus.NOT_SUPPORTED),
+        (read(tree, 12, row, slot, 1, 0x80040), CmdStatus.NOT_SUPPORTED),
+        (reserved_read, CmdStatus.NOT_SUPPORTED),
         (flush(5), CmdStatus.NOT_SUPPORTED),
-        (chained_slot, CmdStatus.NOT_SUPPORTED),
-        (chained_node, CmdStatus.NOT_SUPPORTED),
+        (bad_flush, CmdStatus.NOT_SUPPORTED),
     ]
 
 
@@ -400,10 +404,10 @@ class RejectTest(EryTest):
             env.bench.check(model_status == status,
                             f"case {command} gives {model_status.name} in the model, meant {status.name}")
 
-        source = env.sources[0]
         near = [rule for rule in rules if builder.location[builder.rule_id[rule]][0] == target[0]]
-        source.make_key = RuleKeys(rules, hit_ratio=0.4, focus=near, focus_ratio=0.4)
-        source.saturate = True
+        for source in env.sources:
+            source.make_key = RuleKeys(rules, hit_ratio=0.4, focus=near, focus_ratio=0.4)
+            source.saturate = True
         before = env.host.tokens
         await env.bench.wait(64)
         counts_before = (await env.regs.read(regmap.CMD_COUNT), await env.regs.read(regmap.CMD_ERRORS))
@@ -930,14 +934,16 @@ class MidTrafficResetTest(EryTest):
         rules = [entry[0] for entry in result.placed]
         await env.regs.write(regmap.TOKEN_SHARE, 5)
 
-        source = env.sources[0]
-        source.make_key = RuleKeys(rules, hit_ratio=0.8)
-        source.saturate = True
+        for source in env.sources:
+            source.make_key = RuleKeys(rules, hit_ratio=0.8)
+            source.saturate = True
         spare = env.cfg.spare
         env.submit([slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
                     for row in range(400)])
         await bench.wait(300)
         env.bench.check(env.ring.outstanding > 0, "commands had all completed before the reset")
+        for board in env.scoreboards:
+            env.bench.check(board.outstanding > 0, f"lane {board.lane} had no key in flight at the reset")
         env.analysis.write(("reset", "traffic"))
 
         # reset in mid-traffic; the first register access, doorbell and key wait at the release
@@ -947,6 +953,8 @@ class MidTrafficResetTest(EryTest):
         ring_writes = [env.regs.post(access) for access in env.ring.configure_accesses(start=release)]
         await released.wait()
         env.bench.check(bench.cycle == release, f"reset released in cycle {bench.cycle}, planned {release}")
+        for source in env.sources:
+            env.bench.check(source.offered, f"no key offered on lane {source.lane} in the first cycle after reset")
         first = ring_writes[0]
         env.ring.enabled = True
         env.submit(result.commands)
@@ -973,9 +981,12 @@ class MidTrafficResetTest(EryTest):
         env.bench.check(first.done_cycle >= 0 and first.done_cycle - release < 32,
                         f"first register access after reset took until cycle {first.done_cycle}")
         last_busy = max(p.addr_done for p in polls if not p.data & regmap.STATUS_INIT_DONE)
-        first_key = next((c for c in source.accept_cycles if c >= reset_started), None)
-        env.bench.check(first_key is not None and first_key > last_busy,
-                        f"key accepted in cycle {first_key}, STATUS read init_done 0 in cycle {last_busy}")
+        await bench.wait(8)
+        for source in env.sources:
+            first_key = next((c for c in source.accept_cycles if c >= reset_started), None)
+            env.bench.check(first_key is not None and first_key > last_busy,
+                            f"lane {source.lane} key accepted in cycle {first_key}, "
+                            f"STATUS read init_done 0 in cycle {last_busy}")
         first_fetch = next((c for c in env.mem.ar_cycles if c >= reset_started), None)
         env.bench.check(first_fetch is not None and first_fetch > last_busy,
                         f"command fetch in cycle {first_fetch}, STATUS read init_done 0 in cycle {last_busy}")
@@ -990,51 +1001,76 @@ class MidTrafficResetTest(EryTest):
         await env.check_final_stamp()
 
 
+# One rule-slot write per step, each giving an installed rule a new flow index in its own slot, so that
+# every write changes the answer of the keys inside that rule.
+class FlowRewrites:
+    def __init__(self, builder, rules, flows, rng):
+        self.builder = builder
+        self.rules = list(rules)
+        self.flows = flows
+        self.rng = rng
+        self.count = 0
+
+    def next(self):
+        index = self.rng.randrange(len(self.rules))
+        rule = self.rules[index]
+        moved = Rule(self.rng.randrange(1, self.flows), rule.value, rule.lengths)
+        while moved in self.builder.rule_id:
+            moved = Rule(self.rng.randrange(1, self.flows), rule.value, rule.lengths)
+        self.rules[index] = moved
+        self.count += 1
+        return self.builder.rewrite(rule, moved).commands
+
+
+async def keep_ring_full(env, writes, outstanding, cycles):
+    end = env.bench.cycle + cycles
+    while env.bench.cycle < end:
+        commands = []
+        while env.ring.outstanding + len(commands) < outstanding:
+            commands += writes.next()
+        env.submit(commands)
+        await env.bench.wait(4)
+
+
+async def lane_tokens(env):
+    return [await env.read_counter(lane, "tokens") for lane in range(2)]
+
+
 @pyuvm.test()
 class SaturatedUpdatesTest(EryTest):
-    """Keys in every cycle and a full command ring: keys keep at least seven slots in eight."""
+    """Keys in every cycle of both lanes and a full command ring: each lane keeps at least seven slots in
+    eight."""
 
     budget = 40_000
 
     async def scenario(self, env):
+        rng = random.Random(env.seed)
         await env.ring.configure()
         builder, result = table1_build(env.cfg)
         await env.load(result.commands)
-        rules = [entry[0] for entry in result.placed]
+        writes = FlowRewrites(builder, [entry[0] for entry in result.placed], env.cfg.flows, rng)
 
-        source = env.sources[0]
-        source.make_key = RuleKeys(rules, hit_ratio=0.8)
-        source.saturate = True
-        spare = env.cfg.spare
-        writes = [slot_write(spare, (i // 8) % env.cfg.leaf_rows, i % 8, Rule(i % env.cfg.flows, Key(), Lengths()))
-                  for i in range(3000)]
-        position = 0
-
-        async def keep_full(cycles):
-            nonlocal position
-            end = env.bench.cycle + cycles
-            while env.bench.cycle < end:
-                room = 60 - env.ring.outstanding
-                if room > 0:
-                    env.submit(writes[position:position + room])
-                    position += room
-                await env.bench.wait(4)
-
-        await keep_full(1000)
+        for source in env.sources:
+            source.make_key = RuleKeys(writes.rules, hit_ratio=0.8)
+            source.saturate = True
+        await keep_ring_full(env, writes, 60, 1000)
         start = env.bench.cycle
-        stamp_start = env.scoreboards[0].last_stamp
-        tokens_start = await env.read_counter(0, "tokens")
-        await keep_full(8000)
+        tokens_start = await lane_tokens(env)
+        await keep_ring_full(env, writes, 60, 8000)
+        tokens_end = await lane_tokens(env)
         end = env.bench.cycle
-        tokens = await env.read_counter(0, "tokens") - tokens_start
-        keys = source.accepted_between(start, end)
-        rate = keys / (end - start)
-        self.logger.info("measured: %.4f keys per cycle with updates saturated (%d keys, %d tokens in %d cycles)",
-                         rate, keys, tokens, end - start)
-        env.bench.check(tokens > 0, "no token was admitted while the ring was full")
-        # one slot of slack for the token tick that the window edges can split
-        env.bench.check(keys + 1 >= 7 * (end - start) / 8,
-                        f"{keys} keys in {end - start} cycles with updates saturated, target 7 in 8")
+
+        for source, before, after in zip(env.sources, tokens_start, tokens_end):
+            keys = source.accepted_between(start, end)
+            tokens = after - before
+            self.logger.info("measured: lane %d %.4f keys per cycle with updates saturated "
+                             "(%d keys, %d tokens in %d cycles)", source.lane, keys / (end - start), keys,
+                             tokens, end - start)
+            env.bench.check(tokens > 0, f"lane {source.lane} admitted no token while the ring was full")
+            # one slot of slack for the token tick that the window edges can split
+            env.bench.check(keys + 1 >= 7 * (end - start) / 8,
+                            f"lane {source.lane}: {keys} keys in {end - start} cycles with updates saturated, "
+                            f"target 7 in 8")
         await env.wait_commands()
         await env.drain()
         await env.check_final_stamp()
@@ -1042,49 +1078,40 @@ class SaturatedUpdatesTest(EryTest):
 
 @pyuvm.test()
 class WriteRateTest(EryTest):
-    """Keys at 297.6 Mpps and a full command ring behind 256 cycles of host latency."""
+    """Keys at 297.6 Mpps on both lanes and a full command ring behind 256 cycles of host latency."""
 
     budget = 50_000
 
     async def scenario(self, env):
+        rng = random.Random(env.seed)
         env.ring.cmd_log2 = 8
         env.mem.read_latency = 256
         await env.ring.configure()
         builder, result = table1_build(env.cfg)
         await env.load(result.commands)
-        rules = [entry[0] for entry in result.placed]
+        writes = FlowRewrites(builder, [entry[0] for entry in result.placed], env.cfg.flows, rng)
 
-        source = env.sources[0]
-        source.make_key = RuleKeys(rules, hit_ratio=0.8)
-        source.rate = KEY_RATE
-        spare = env.cfg.spare
-        writes = [slot_write(spare, (i // 8) % env.cfg.leaf_rows, i % 8, Rule(i % env.cfg.flows, Key(), Lengths()))
-                  for i in range(6000)]
-        position = 0
-
-        async def keep_full(cycles):
-            nonlocal position
-            end = env.bench.cycle + cycles
-            while env.bench.cycle < end:
-                room = 250 - env.ring.outstanding
-                if room > 0:
-                    env.submit(writes[position:position + room])
-                    position += room
-                await env.bench.wait(4)
-
-        await keep_full(1500)
+        for source in env.sources:
+            source.make_key = RuleKeys(writes.rules, hit_ratio=0.8)
+            source.rate = KEY_RATE
+        await keep_ring_full(env, writes, 250, 1500)
         start = env.bench.cycle
-        tokens_start = await env.read_counter(0, "tokens")
-        await keep_full(10000)
-        tokens = await env.read_counter(0, "tokens") - tokens_start
+        tokens_start = await lane_tokens(env)
+        await keep_ring_full(env, writes, 250, 10000)
+        tokens_end = await lane_tokens(env)
         end = env.bench.cycle
-        rate = tokens / (end - start)
-        self.logger.info("measured: %.4f table writes per cycle in lane 0, %.1f M writes/s at 575 MHz, "
-                         "%d keys accepted, %d dropped", rate, rate * CLOCK_HZ / 1e6,
-                         source.accepted_between(start, end), source.stats.drop_count)
-        env.bench.check(source.stats.drop_count == 0, f"{source.stats.drop_count} keys dropped")
-        env.bench.check(rate >= WRITE_TARGET,
-                        f"{rate * CLOCK_HZ / 1e6:.1f} M writes/s, target 100 M/s (one every 5.75 cycles)")
+
+        for source, before, after in zip(env.sources, tokens_start, tokens_end):
+            rate = (after - before) / (end - start)
+            self.logger.info("measured: lane %d %.4f table writes per cycle, %.1f M writes/s at 575 MHz, "
+                             "%d keys accepted, %d dropped, source queue peak %d", source.lane, rate,
+                             rate * CLOCK_HZ / 1e6, source.accepted_between(start, end), source.stats.drop_count,
+                             source.stats.peak)
+            env.bench.check(source.stats.drop_count == 0,
+                            f"lane {source.lane}: {source.stats.drop_count} keys dropped by a full source queue")
+            env.bench.check(rate >= WRITE_TARGET,
+                            f"lane {source.lane}: {rate * CLOCK_HZ / 1e6:.1f} M writes/s, "
+                            f"target 100 M/s (one every 5.75 cycles)")
         await env.wait_commands(limit=20_000)
         await env.drain()
         await env.check_final_stamp()
@@ -1237,3 +1264,164 @@ class TokenBurstTest(EryTest):
         tokens = await env.read_counter(0, "tokens")
         bench.check(tokens == env.ring.expected_tokens(),
                     f"LANE_TOKENS reads {tokens}, {env.ring.expected_tokens()} tokens were committed")
+
+
+class FencedWrites:
+    def __init__(self, writes, every):
+        self.writes = writes
+        self.every = every
+        self.fences = 0
+
+    @property
+    def rules(self):
+        return self.writes.rules
+
+    def next(self):
+        commands = self.writes.next()
+        if self.writes.count % self.every == 0:
+            self.fences += 1
+            commands.append(fence())
+        return commands
+
+
+# Output ready for a lane, held low for as long as the test keeps it closed.
+class OutputGate:
+    def __init__(self):
+        self.closed = False
+
+    def __call__(self, cycle):
+        return 0 if self.closed else 1
+
+
+# Stamps of keys accepted in the same cycle in both lanes differ by the tokens one lane admitted ahead of
+# the other. Returns the largest such difference of each sign as (lane 0 ahead, lane 1 ahead).
+def stamp_drift(boards):
+    first, second = boards
+    by_cycle = dict(zip(second.accepted_log, second.stamp_log))
+    ahead = [0, 0]
+    for cycle, stamp in zip(first.accepted_log, first.stamp_log):
+        other = by_cycle.get(cycle)
+        if other is not None:
+            ahead[0] = max(ahead[0], stamp - other)
+            ahead[1] = max(ahead[1], other - stamp)
+    return tuple(ahead)
+
+
+@pyuvm.test()
+class LaneDriftTest(EryTest):
+    """One lane stalled at its output for long stretches while the other takes a key in every cycle and
+    the command ring is kept full, then the other way round, with a fence now and then."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        writes = FencedWrites(FlowRewrites(builder, [entry[0] for entry in result.placed], env.cfg.flows, rng),
+                              120)
+        gates = [OutputGate(), OutputGate()]
+        for source, monitor, gate in zip(env.sources, env.monitors, gates):
+            source.make_key = InRuleKeys(writes.rules)
+            source.saturate = True
+            monitor.pattern = gate
+        await keep_ring_full(env, writes, 60, 300)
+
+        largest = [0, 0]
+        for stalled in (1, 0, 1):
+            for _ in range(3):
+                gates[stalled].closed = True
+                env.analysis.write(("stall", 600))
+                for _ in range(6):
+                    await keep_ring_full(env, writes, 60, 100)
+                    tokens = await lane_tokens(env)
+                    lead = tokens[stalled] - tokens[1 - stalled]
+                    largest[stalled] = max(largest[stalled], lead)
+                gates[stalled].closed = False
+                await keep_ring_full(env, writes, 60, 200)
+
+        await env.wait_commands()
+        await env.drain()
+        drift = stamp_drift(env.scoreboards)
+        fences = writes.fences
+        self.logger.info("measured: LANE_TOKENS lead of the stalled lane up to %s (lane 0, lane 1), stamp "
+                         "difference of keys accepted in one cycle up to %s, %d writes, %d fences", largest,
+                         drift, writes.writes.count, fences)
+        depth = env.cfg.token_fifo_depth
+        bench.check(min(largest) >= depth // 2,
+                    f"the stalled lane led by at most {largest} tokens, token FIFO depth {depth}")
+        bench.check(min(drift) >= depth // 4, f"keys of one cycle differ by at most {drift} in stamp")
+        bench.check(fences >= 4 and len(env.fences.positions) == fences,
+                    f"{fences} fences submitted, {len(env.fences.positions)} completed")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class StampWrapTest(EryTest):
+    """More than 65,536 tree-map writes admitted in both lanes during one output stall, the last of them
+    a swap that changes answers, then keys checked at their 32-bit stamps."""
+
+    budget = 220_000
+    tokens = 65_600
+
+    async def scenario(self, env):
+        bench = env.bench
+        env.ring.cmd_log2 = 12
+        env.ring.cpl_base = 0x100000
+        env.ring.head_batch = 32
+        await env.ring.configure()
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+
+        # a copy of one rule under another flow index in the spare, which conflicts once the spare is live
+        rule = rules[0]
+        spare = env.cfg.spare
+        other = Rule(env.cfg.flows - 1, rule.value, rule.lengths)
+        await env.load([slot_write(spare, 0, 0, other), node_write(spare, 0, 0, Node(NodeKind.LEAF, 0, 0, 0))])
+        keys = InRuleKeys([rule])
+        gates = [OutputGate(), OutputGate()]
+        for source, monitor, gate in zip(env.sources, env.monitors, gates):
+            source.make_key = keys
+            source.saturate = True
+            monitor.pattern = gate
+        await bench.wait(100)
+
+        for gate in gates:
+            gate.closed = True
+        await bench.wait(env.latency + 8)
+        before = await lane_tokens(env)
+        swapped = env.cfg.reset_live_mask | 1 << spare
+        start = env.host.tokens
+        env.submit([map_write(env.cfg.reset_live_mask) for _ in range(self.tokens - 1)] + [map_write(swapped)])
+        total = env.host.tokens
+        tokens = before
+        while True:
+            await bench.wait(2000)
+            previous, tokens = tokens, await lane_tokens(env)
+            if all(count == total for count in tokens):
+                break
+            bench.check(min(tokens) > min(previous), f"LANE_TOKENS stuck at {tokens}, {total} tokens issued")
+        during = [after - earlier for after, earlier in zip(tokens, before)]
+        stuck = [board.outstanding for board in env.scoreboards]
+        self.logger.info("measured: %s tokens admitted during the stall, %d cycles, keys held %s", during,
+                         bench.cycle, stuck)
+        bench.check(all(count == self.tokens for count in during) and total - start == self.tokens,
+                    f"LANE_TOKENS rose by {during} during the stall, {self.tokens} tree-map writes were issued")
+        bench.check(all(stuck), f"keys held in the lanes during the stall {stuck}")
+
+        for gate in gates:
+            gate.closed = False
+        await bench.wait(4 * env.latency)
+        await env.drain()
+        swap_hits = [0, 0]
+        for board in env.scoreboards:
+            _, res, _ = board.last_result
+            bench.check(res.stamp == total and res.verdict() == (2, 2, 0),
+                        f"lane {board.lane} last key at stamp {res.stamp} gave {verdict_name(res.verdict())}, "
+                        f"expected a conflict at stamp {total}")
+            swap_hits[board.lane] = sum(1 for stamp in board.stamp_log if stamp == total)
+        bench.check(min(swap_hits) > env.latency, f"keys answered after the swap {swap_hits}")
+        await env.check_final_stamp()
