@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full cmd_parse leaf_stage ram
+SUITES := top top_full update cmd_parse leaf_stage ram
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -15,6 +15,11 @@ top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
 top_full_PARAMS := SIZE=0
 top_full_RANDOM_INIT := ery_pce_top
+
+update_MODULE := dv.tests.test_update
+update_TOPLEVEL := ery_pce_top
+update_PARAMS := SIZE=1
+update_RANDOM_INIT := ery_pce_top
 
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb
