@@ -240,6 +240,61 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
+   * - ``update``
+     - ``BatchTooLongTest``
+     - OK for a batch of exactly the largest size and for one closed by a NOP, BATCH_TOO_LONG for the
+       token past it (a write or a closing FENCE) and BATCH_ABORTED for the rest, no token of a refused
+       batch in either lane, commands behind a waiting fence fetched but not completed, and the fence
+       completion only after the stall
+     - flow rewrites of exact-port rules on leaf row 0 of every live tree, keys on those ports in every
+       cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 300
+       cycles
+     - model at each key's stamp, LANE_TOKENS of both lanes
+   * - ``update``
+     - ``LargestBatchesTest``
+     - no stamp inside any batch in either lane, keys at half the batch boundaries or more, lane 0 at
+       least a largest batch ahead of lane 1, everything done within 6,000 cycles
+     - ten back-to-back batches of the largest size, one closed by a FENCE, keys in every cycle of both
+       lanes, lane 0 output stalled for 400 cycles
+     - model, batch boundaries
+   * - ``update``
+     - ``BatchAbortTest``
+     - the failing command's own status and BATCH_ABORTED for the rest of its batch, those after it
+       unchecked, no token in either lane, CMD_ERRORS
+     - six failing batches (BAD_ROW last, BAD_PREFIX then BAD_TREE in the middle, chained NOP, MAP_WR
+       with a bit at ``trees``, chained FENCE, a largest batch and a BAD_ROW), each behind three single
+       writes and ahead of a good batch, lane 0 stalled for 200 cycles once
+     - model
+   * - ``update``
+     - ``LeafSplitTest``
+     - moved rules hitting their flow at every stamp, the new rule keeping its old answer until the batch
+       ends, no stamp inside the batch, keys right before and after it in both lanes
+     - three leaf splits of a 300-rule firewall set built with bin size 4, each as one batch, keys of
+       the split leaf in every cycle of both lanes, lane 1 stalled for 100 cycles in the third
+     - model, and each key's own rule
+   * - ``update``
+     - ``FenceStallTest``
+     - fence completion written only after the stall, hits on the deleted flow held in every stalled
+       output from ahead of the fence, a second FENCE completing after the first
+     - delete and FENCE with both outputs stalled for 300 cycles, then lane 0 only, lane 1 only, then
+       lane 0 with a write and a second FENCE behind the first, the flow index reused after each
+       completion
+     - model, fence rules
+   * - ``update``
+     - ``MoveDoubleHitTest``
+     - one flow index at every stamp of a move between live trees, conflict while a second index sits
+       in the old slot or a third tree, a copy in the spare ignored, no stamp inside the move back done
+       as one batch, keys at the end of every step in both lanes
+     - an exact-port rule moved in single tokens 200 cycles apart, keys on its port in every cycle of
+       both lanes, each output stalled for 100 cycles once
+     - model, and the answer of each step by stamp
+   * - ``update``
+     - ``RebuildSwapTest``
+     - LIVE_MASK0 and LIVE_MASK1 after each swap, keys of the rebuilt tree's rules hitting their flow
+       before and after the swap in both lanes
+     - an 80-rule ACL set, the fullest live tree rebuilt into the spare under keys in every cycle of both
+       lanes and swapped by MAP_WR, twice, the second time into the tree the first swap freed
+     - model, the builder's live mask
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -333,7 +388,7 @@ Each row of the design review that has no covering test, each counterexample of 
 each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
 by ``BackpressureTest`` and row 7 by ``StampWrapTest``. The corner cases of a move between trees and of a double-bit error on a key's
 leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a leaf split under traffic by
-``LeafSplitUnderTrafficTest`` except in its batch form. The rules that decide each outcome are stated in the interface specification,
+``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``. The rules that decide each outcome are stated in the interface specification,
 mostly under Ordering and Completions. A test that waits for nothing can be written for this build.
 
 .. list-table::
@@ -349,19 +404,6 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
        saturated. Every key of both lanes is answered as the model answers at its stamp.
      - overflow table, lane 1, batches
-   * - ``LargestBatchesTest``
-     - review row 2, run m3b
-     - back-to-back batches of exactly the largest size while lane 1 takes a key in every cycle. Each
-       batch is applied whole in both lanes in ring order, and the command processor stalls but never
-       hangs.
-     - batches, lane 1
-   * - ``BatchTooLongTest``
-     - review row 2, runs c2 and m4
-     - 64 chained writes and a 65th that ends the chain (16 and a 17th at the reduced size), alone and
-       behind a FENCE that waits on a stalled output. The 65th gets BATCH_TOO_LONG and the 64 get
-       BATCH_ABORTED in ring order, no token reaches either lane (LANE_TOKENS and read-back unchanged),
-       and the next command completes OK. Run in both top-level suites.
-     - batches (fence for the second form)
    * - ``ScrubDuringReadTest``
      - review row 4, runs m1 and m7
      - single-bit error planted in row R, then a write to R admitted while the scrub read of R is in
@@ -404,12 +446,6 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
        writes only, at least one write every 5.75 cycles
      - lane 1, overflow table
-   * - ``FenceStallTest``
-     - review row 11, run m2, corner case
-     - both outputs stalled with a hit on a flow in each result buffer, then a delete of its rule and a
-       FENCE. No completion comes before each lane has accepted every result of a key admitted ahead of
-       the fence. Repeated with one output stalled.
-     - fence, lane 1
    * - ``FlushHeldRecordTest``
      - review row 12, run n3
      - hits on F, the export ring held full, the sweep's read of F, then FLUSH of F. The flush completion
@@ -440,17 +476,6 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
      - fence, flush
-   * - ``LeafSplitTest``
-     - run m5, corner case
-     - the split of ``LeafSplitUnderTrafficTest`` written as one batch while a key on the old path
-       enters in every cycle. Every answer matches the model at its stamp, and no stamp lies strictly
-       inside the batch.
-     - batches
-   * - ``BatchAbortTest``
-     - run m6
-     - a batch whose last command is malformed, under a key in every cycle. No token of the batch
-       reaches either lane, and every key is answered at its stamp.
-     - batches
    * - ``CounterForwardTest``
      - run n1
      - N keys hitting one flow in every cycle of one lane. The export records and the flush completion
