@@ -444,7 +444,7 @@ class LeafSplitTest(UpdateTest):
 @pyuvm.test()
 class FenceStallTest(UpdateTest):
     """A delete and a fence issued while both outputs, then one of them, hold hits on the deleted flow,
-    and last a second fence behind the first."""
+    and last a second fence closing a batch behind the first."""
 
     budget = 40_000
 
@@ -457,10 +457,10 @@ class FenceStallTest(UpdateTest):
         length = 300
 
         for stalled, second in ((LANES, False), ((0,), False), ((1,), False), ((0,), True)):
-            await bench.wait(3 * env.latency)
             where = rng.choice(sorted(table.held))
             port, flow = table.held[where]
             saturate(env, PortKeys(table, ports=[port] + table.ports[:2]))
+            await bench.wait(3 * env.latency)
             for board in env.scoreboards:
                 board.check_answers()
                 board.kept = []
@@ -472,7 +472,7 @@ class FenceStallTest(UpdateTest):
             first = len(env.ring.history)
             env.submit([table.clear(where), fence()])
             if second:
-                env.submit(table.rewrites(1, rng) + [fence()] + table.rewrites(1, rng))
+                env.submit(chain(table.rewrites(3, rng) + [fence()]) + table.rewrites(1, rng))
             env.submit([nop()])
             await env.wait_commands()
             fences = [command for command in env.ring.history[first:] if command.fence]
@@ -497,9 +497,17 @@ class FenceStallTest(UpdateTest):
                 bench.check(not early, f"lane {board.lane} keys (accepted cycle, stamp) {early[:4]} were accepted "
                                        f"after the completion of the fence at token {position} was written "
                                        f"in cycle {completion}")
+            # the batch that the second fence closes commits only once the first has completed
             if second:
                 bench.check(len(fences) == 2 and fences[1].written > completion,
                             "the second fence completed before the first")
+                release = max(cycle for res, cycle in handshakes[0] if res.stamp <= position)
+                held_from = fences[1].position - 3
+                early = [(record.accepted, res.stamp) for record, res in env.scoreboards[1].kept
+                         if record.accepted <= release - 2 and res.stamp > held_from]
+                bench.check(not early, f"lane 1 keys (accepted cycle, stamp) {early[:4]} passed tokens of the batch "
+                                       f"closed by the second fence before the first fence was released in "
+                                       f"lane 0 in cycle {release}")
 
             # the host reuses the flow index only now
             await env.load([table.put(where, port + 0x1000, flow)])
