@@ -312,8 +312,8 @@ def chained_fence():
 
 @pyuvm.test()
 class BatchAbortTest(UpdateTest):
-    """Batches failing at their last command, in their middle and on a chained NOP or FENCE are dropped
-    whole in both lanes, with committed tokens ahead of them and good batches behind."""
+    """Batches failing at their last command, in their middle, on a chained NOP or FENCE and on a failed
+    fetch are dropped whole in both lanes, with committed tokens ahead of them and good batches behind."""
 
     budget = 30_000
 
@@ -342,13 +342,33 @@ class BatchAbortTest(UpdateTest):
         ]
         rejected = 0
         for index, (commands, statuses) in enumerate(failing):
+            longest = index == len(failing) - 1
             if index == 2:
                 stall_outputs(env, (0,), bench.cycle + 2, 200)
-            ahead = [(table.rewrites(1, rng), [OK]) for _ in range(3)]
+
+            # lane 1 lags a full token FIFO behind lane 0 while the longest batch is pushed and rolled back
+            if longest:
+                stall_outputs(env, (0,), bench.cycle + 2, 600)
+            ahead = [(table.rewrites(1, rng), [OK]) for _ in range(env.cfg.token_fifo_depth if longest else 3)]
             behind = (chain(table.rewrites(4, rng)), [OK] * 4)
             await self.run_batches(env, ahead + [(chain(commands), statuses), behind])
             rejected += len(statuses)
             await bench.wait(rng.randrange(3 * env.latency))
+
+        # a failed fetch ends the batch as if its chain flag were clear, so the commands after it commit
+        # as a batch of their own
+        start = len(env.ring.history)
+        held = drafts(4)
+        for command in held:
+            command.chain = 1
+        env.submit(held[:3])
+        env.ring.submit(held[3].to_bytes(), error_beats=(0,))
+        env.submit(chain(table.rewrites(2, rng)))
+        await env.wait_commands()
+        statuses = [c.status for c in env.ring.history[start:]]
+        planned = [int(status) for status in [ABORTED] * 3 + [CmdStatus.BUS_ERROR, OK, OK]]
+        bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
+        rejected += 4
 
         await self.finish(env)
         errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
@@ -590,7 +610,7 @@ class MoveDoubleHitTest(UpdateTest):
 @pyuvm.test()
 class RebuildSwapTest(UpdateTest):
     """A live tree rebuilt into the spare under traffic and swapped in by one tree-map write, then a second
-    tree rebuilt into the tree that the first swap freed."""
+    tree rebuilt into the tree that the first swap freed, its last writes and the swap as one batch."""
 
     budget = 40_000
 
@@ -606,7 +626,7 @@ class RebuildSwapTest(UpdateTest):
         saturate(env, keys)
 
         # the second rebuild goes into the tree that the first swap freed
-        for _ in range(2):
+        for round in range(2):
             spare = builder.spare
             tree = max(builder.live_trees(), key=lambda live: len(builder.images[live].rule_ids()))
             moved = [builder.rules[rule_id] for rule_id in builder.images[tree].rule_ids()]
@@ -618,6 +638,11 @@ class RebuildSwapTest(UpdateTest):
             update = builder.rebuild(tree)
             bench.check(update.ok, f"tree {tree} does not fit the spare: {update.how}")
             bench.check(update.commands[-1].opcode == Opcode.MAP_WR, "the rebuild does not end with a tree-map write")
+            batch = set()
+            if round == 1:
+                chain(update.commands[-env.cfg.max_batch:])
+                end = env.host.tokens + len(update.commands)
+                batch = set(range(end - env.cfg.max_batch + 1, end))
             env.submit(update.commands)
             swap = env.host.tokens
             await env.wait_commands(limit=20 * len(update.commands) + 2000)
@@ -632,6 +657,8 @@ class RebuildSwapTest(UpdateTest):
                 board = env.scoreboards[lane]
                 board.check_answers()
                 before = after = 0
+                inside = sorted({res.stamp for _, res in board.kept} & batch)
+                bench.check(not inside, f"lane {lane} answered keys at stamps {inside} inside the swap batch")
                 for record, res in board.kept:
                     rule = next((rule for rule in moved if rule.matches(record.key)), None)
                     if rule is None:
