@@ -9,6 +9,7 @@ module ery_cmd_parse #(
     input  logic            [ery_pkg::CMD_W-1:0] cmd_data,
     input  logic            [              15:0] cmd_index,
     input  logic                                 cmd_bus_error,
+    input  logic                                 barrier_done,
     output logic                                 tok_push,
     output ery_pkg::token_t                      tok_token,
     input  logic                                 tok_space,
@@ -28,6 +29,8 @@ module ery_cmd_parse #(
   localparam int unsigned LEVELS = 1 << ery_pkg::LEVEL_W;
   localparam int unsigned VALUE_LSB = 128;
   localparam int unsigned LENS_LSB = VALUE_LSB + ery_pkg::KEY_W;
+  localparam int unsigned MASK_W = ery_pkg::MAX_TREES_C;
+  localparam int unsigned BATCH_W = ery_pkg::BATCH_LEN_W;
 
   typedef logic [CMD_W-1:0] cmd_bits_t;
   typedef logic [LEVELS-1:0][LIMIT_W-1:0] limits_t;
@@ -61,9 +64,19 @@ module ery_cmd_parse #(
         field(3, 31, 17) | field(15, 31, 24);
   endfunction
 
+  function automatic cmd_bits_t map_reserved();
+    return ~(field(0, 8, 0) | field(0, 31, 16) | field(4, MASK_W - 1, 0));
+  endfunction
+
+  function automatic cmd_bits_t flush_reserved();
+    return ~(field(0, 8, 0) | field(0, 31, 16) | field(3, ery_pkg::FLOW_W - 1, 0));
+  endfunction
+
   localparam cmd_bits_t NOP_RESERVED = nop_reserved();
   localparam cmd_bits_t NODE_RESERVED = node_reserved();
   localparam cmd_bits_t SLOT_RESERVED = slot_reserved();
+  localparam cmd_bits_t MAP_RESERVED = map_reserved();
+  localparam cmd_bits_t FLUSH_RESERVED = flush_reserved();
 
   // rows per level, and the highest child base a split may name
   function automatic limits_t row_limits();
@@ -92,6 +105,8 @@ module ery_cmd_parse #(
   localparam logic [LIMIT_W-1:0] TREE_LIMIT = LIMIT_W'(CFG.trees);
   localparam logic [LIMIT_W-1:0] SLOT_LIMIT = LIMIT_W'(CFG.leaf_slots);
   localparam logic [ery_pkg::LEVEL_W-1:0] LAST_LEVEL = ery_pkg::LEVEL_W'(CFG.levels);
+  localparam logic [MASK_W-1:0] TREE_MASK = MASK_W'((1 << CFG.trees) - 1);
+  localparam logic [BATCH_W-1:0] BATCH_FULL = BATCH_W'(CFG.max_batch);
 
   typedef struct packed {
     logic bus_error;
@@ -107,12 +122,18 @@ module ery_cmd_parse #(
     logic bad_prefix;
     logic bad_flow;
     logic bad_inject;
+    logic batch_too_long;
+    logic bad_batch;
   } checks_t;
 
   typedef struct packed {
     logic [INDEX_W-1:0]          index;
     logic [15:0]                 cmd_id;
     logic [7:0]                  opcode;
+    logic                        chain;
+    logic                        issues_token;
+    logic                        barrier;
+    ery_pkg::token_op_e          token_op;
     logic                        node_write;
     logic                        slot_write;
     logic [ery_pkg::TREE_W-1:0]  tree;
@@ -131,6 +152,11 @@ module ery_cmd_parse #(
     logic [6:0]                  opcode;
     ery_pkg::cpl_status_e        status;
     logic                        push;
+    logic                        commit;
+    logic                        rollback;
+    logic                        barrier;
+    logic                        held;
+    ery_pkg::token_op_e          token_op;
     logic                        node_write;
     logic [ery_pkg::TREE_W-1:0]  tree;
     logic [ery_pkg::LEVEL_W-1:0] level;
@@ -158,6 +184,7 @@ module ery_cmd_parse #(
   logic s3_load;
   logic s4_load;
   logic s4_done;
+  logic s4_wait;
 
   // input stage
   logic [CMD_W-1:0] s1_cmd_q;
@@ -179,10 +206,17 @@ module ery_cmd_parse #(
   logic flow_valid;
   ery_pkg::node_t node;
   ery_pkg::rule_t rule;
+  logic [MASK_W-1:0] live_mask;
   logic is_nop;
   logic is_node;
   logic is_slot;
   logic is_write;
+  logic is_map;
+  logic is_fence;
+  logic is_flush;
+  logic is_read;
+  ery_pkg::token_op_e token_op;
+  logic [ery_pkg::RULE_W-1:0] payload;
   logic [LIMIT_W-1:0] inject_limit;
   logic threshold_wide;
   checks_t checks;
@@ -191,9 +225,19 @@ module ery_cmd_parse #(
   // check stage
   checks_t s2_checks_q;
   checked_t s2_q;
+  checks_t s2_checks;
+  ery_pkg::cpl_status_e check_status;
   ery_pkg::cpl_status_e status;
+  logic batch_open;
+  logic chain_kept;
+  logic passed;
+  logic issues;
+  logic held;
+  logic [BATCH_W-1:0] batch_tokens_q;
+  logic batch_failed_q;
   logic [ery_pkg::NODE_CW_W-1:0] node_codeword;
   logic [ery_pkg::RULE_CW_W-1:0] rule_codeword;
+  logic [CW_W-1:0] s2_codeword;
 
   // encode stage
   encoded_t s3_q;
@@ -201,6 +245,10 @@ module ery_cmd_parse #(
 
   // token stage
   logic s4_push_q;
+  logic s4_commit_q;
+  logic s4_rollback_q;
+  logic s4_barrier_q;
+  logic barrier_open_q;
   ery_pkg::token_t s4_token_q;
   ery_pkg::cpl_t s4_cpl_q;
   logic [INDEX_W-1:0] s4_index_q;
@@ -210,7 +258,8 @@ module ery_cmd_parse #(
 
   // stage flow
   assign s5_ready  = !s5_valid_q || cpl_ready;
-  assign s4_done   = s4_valid_q && s5_ready && (!s4_push_q || tok_space);
+  assign s4_wait   = s4_barrier_q && barrier_open_q;
+  assign s4_done   = s4_valid_q && s5_ready && (!s4_push_q || tok_space) && !s4_wait;
   assign s4_ready  = !s4_valid_q || s4_done;
   assign s3_ready  = !s3_valid_q || s4_ready;
   assign s2_ready  = !s2_valid_q || s3_ready;
@@ -280,10 +329,16 @@ module ery_cmd_parse #(
   assign rule.value = s1_cmd_q[VALUE_LSB+:ery_pkg::KEY_W];
   assign rule.lens = s1_cmd_q[LENS_LSB+:ery_pkg::LENS_W];
 
+  assign live_mask = dw[4][MASK_W-1:0];
+
   assign is_nop = (opcode == ery_pkg::OP_NOP);
   assign is_node = (opcode == ery_pkg::OP_NODE_WR);
   assign is_slot = (opcode == ery_pkg::OP_SLOT_WR);
   assign is_write = is_node || is_slot;
+  assign is_map = (opcode == ery_pkg::OP_MAP_WR);
+  assign is_fence = (opcode == ery_pkg::OP_FENCE);
+  assign is_flush = (opcode == ery_pkg::OP_FLUSH);
+  assign is_read = (opcode == ery_pkg::OP_READ);
   assign inject_limit = is_node ? LIMIT_W'(ery_pkg::NODE_CW_W) : LIMIT_W'(ery_pkg::RULE_CW_W);
 
   always_comb begin
@@ -300,9 +355,20 @@ module ery_cmd_parse #(
     checks.bus_error = s1_bus_error_q;
     checks.bad_opcode = (opcode > ery_pkg::OP_FLUSH)
         || (opcode == ery_pkg::OP_OVF_MASK && !prev_ovf_wr_q);
-    checks.not_supported = !(is_nop || is_write) || chain;
-    checks.reserved = is_nop ? |(s1_cmd_q & NOP_RESERVED)
-        : is_node ? |(s1_cmd_q & NODE_RESERVED) : |(s1_cmd_q & SLOT_RESERVED);
+    checks.not_supported = !(is_nop || is_write || is_map || is_fence || is_flush);
+
+    // flush stays unsupported until the flow counters can answer it
+    checks.not_supported |= is_flush;
+
+    unique case (1'b1)
+      is_node:  checks.reserved = |(s1_cmd_q & NODE_RESERVED);
+      is_slot:  checks.reserved = |(s1_cmd_q & SLOT_RESERVED);
+      is_map:   checks.reserved = |(s1_cmd_q & MAP_RESERVED);
+      is_flush: checks.reserved = |(s1_cmd_q & FLUSH_RESERVED);
+      default:  checks.reserved = |(s1_cmd_q & NOP_RESERVED);
+    endcase
+
+    checks.bad_batch = chain && (is_nop || is_fence || is_flush || is_read);
 
     if (is_write) begin
       checks.bad_tree = (LIMIT_W'(tree) >= TREE_LIMIT);
@@ -341,12 +407,47 @@ module ery_cmd_parse #(
           || (rule.lens.tclass_len > 4'd8);
       checks.bad_flow = flow_valid && (LIMIT_W'(flow) >= FLOW_LIMIT);
     end
+
+    if (is_map) begin
+      checks.bad_tree = |(live_mask & ~TREE_MASK);
+    end
+
+    if (is_flush) begin
+      checks.bad_flow = (LIMIT_W'(flow) >= FLOW_LIMIT);
+    end
+  end
+
+  // token kind and payload
+  always_comb begin
+    token_op = ery_pkg::TOK_NODE_WR;
+    payload  = '0;
+    unique case (1'b1)
+      is_node:  payload = ery_pkg::RULE_W'(node);
+      is_slot: begin
+        token_op = ery_pkg::TOK_SLOT_WR;
+        payload  = rule;
+      end
+      is_map: begin
+        token_op = ery_pkg::TOK_MAP_WR;
+        payload  = ery_pkg::RULE_W'(live_mask);
+      end
+      is_fence: token_op = ery_pkg::TOK_FENCE;
+      is_flush: begin
+        token_op = ery_pkg::TOK_FLUSH;
+        payload  = ery_pkg::RULE_W'(flow);
+      end
+      default:  ;
+    endcase
   end
 
   assign checked = '{
           index: s1_index_q,
           cmd_id: dw[0][31:16],
           opcode: opcode,
+          chain: chain,
+          issues_token: is_write || is_map || is_fence || is_flush,
+          barrier: is_fence || is_flush,
+          token_op: token_op,
           node_write: is_node,
           slot_write: is_slot,
           tree: tree,
@@ -356,7 +457,7 @@ module ery_cmd_parse #(
           inject_count: inject_count,
           inject_pos0: inject_pos0,
           inject_pos1: inject_pos1,
-          payload: is_node ? ery_pkg::RULE_W'(node) : rule
+          payload: payload
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,22 +477,50 @@ module ery_cmd_parse #(
 
   // status, first failing check wins
   always_comb begin
-    priority casez (s2_checks_q)
-      13'b1????????????: status = ery_pkg::ST_BUS_ERROR;
-      13'b01???????????: status = ery_pkg::ST_BAD_OPCODE;
-      13'b001??????????: status = ery_pkg::ST_NOT_SUPPORTED;
-      13'b0001?????????: status = ery_pkg::ST_RESERVED;
-      13'b00001????????: status = ery_pkg::ST_BAD_TREE;
-      13'b000001???????: status = ery_pkg::ST_BAD_LEVEL;
-      13'b0000001??????: status = ery_pkg::ST_BAD_ROW;
-      13'b00000001?????: status = ery_pkg::ST_BAD_SLOT;
-      13'b000000001????: status = ery_pkg::ST_BAD_NODE;
-      13'b0000000001???: status = ery_pkg::ST_BAD_CHILD;
-      13'b00000000001??: status = ery_pkg::ST_BAD_PREFIX;
-      13'b000000000001?: status = ery_pkg::ST_BAD_FLOW;
-      13'b0000000000001: status = ery_pkg::ST_BAD_INJECT;
-      default: status = ery_pkg::ST_OK;
+    s2_checks = s2_checks_q;
+    s2_checks.batch_too_long = s2_q.issues_token && (batch_tokens_q == BATCH_FULL);
+  end
+
+  always_comb begin
+    priority casez (s2_checks)
+      15'b1??????????????: check_status = ery_pkg::ST_BUS_ERROR;
+      15'b01?????????????: check_status = ery_pkg::ST_BAD_OPCODE;
+      15'b001????????????: check_status = ery_pkg::ST_NOT_SUPPORTED;
+      15'b0001???????????: check_status = ery_pkg::ST_RESERVED;
+      15'b00001??????????: check_status = ery_pkg::ST_BAD_TREE;
+      15'b000001?????????: check_status = ery_pkg::ST_BAD_LEVEL;
+      15'b0000001????????: check_status = ery_pkg::ST_BAD_ROW;
+      15'b00000001???????: check_status = ery_pkg::ST_BAD_SLOT;
+      15'b000000001??????: check_status = ery_pkg::ST_BAD_NODE;
+      15'b0000000001?????: check_status = ery_pkg::ST_BAD_CHILD;
+      15'b00000000001????: check_status = ery_pkg::ST_BAD_PREFIX;
+      15'b000000000001???: check_status = ery_pkg::ST_BAD_FLOW;
+      15'b0000000000001??: check_status = ery_pkg::ST_BAD_INJECT;
+      15'b00000000000001?: check_status = ery_pkg::ST_BATCH_TOO_LONG;
+      15'b000000000000001: check_status = ery_pkg::ST_BAD_BATCH;
+      default: check_status = ery_pkg::ST_OK;
     endcase
+  end
+
+  // batch state
+  // a failed fetch ends its batch as if the chain flag were clear, and the commands after a
+  // failing one are not checked until the batch ends
+  assign chain_kept = s2_q.chain && !s2_checks_q.bus_error;
+  assign status = (batch_failed_q && !s2_checks_q.bus_error) ? ery_pkg::ST_BATCH_ABORTED
+      : check_status;
+  assign passed = (status == ery_pkg::ST_OK);
+  assign issues = passed && s2_q.issues_token;
+  assign held = passed && chain_kept;
+  assign batch_open = (batch_tokens_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_tokens_q <= '0;
+      batch_failed_q <= 1'b0;
+    end else if (s3_load) begin
+      batch_tokens_q <= held ? batch_tokens_q + BATCH_W'(issues) : '0;
+      batch_failed_q <= !passed && chain_kept;
+    end
   end
 
   // codewords
@@ -409,6 +538,10 @@ module ery_cmd_parse #(
       .codeword(rule_codeword)
   );
 
+  // map, fence and flush tokens carry their field as it is, with no check bits
+  assign s2_codeword = s2_q.node_write ? CW_W'(node_codeword)
+      : s2_q.slot_write ? rule_codeword : CW_W'(s2_q.payload);
+
   always_ff @(posedge clk) begin
     if (s3_load) begin
       s3_q <= '{
@@ -416,7 +549,12 @@ module ery_cmd_parse #(
           cmd_id: s2_checks_q.bus_error ? '0 : s2_q.cmd_id,
           opcode: s2_checks_q.bus_error ? '0 : s2_q.opcode[6:0],
           status: status,
-          push: (status == ery_pkg::ST_OK) && (s2_q.node_write || s2_q.slot_write),
+          push: issues,
+          commit: passed && !chain_kept && (issues || batch_open),
+          rollback: !passed && batch_open,
+          barrier: issues && s2_q.barrier,
+          held: held,
+          token_op: s2_q.token_op,
           node_write: s2_q.node_write,
           tree: s2_q.tree,
           level: s2_q.level,
@@ -425,7 +563,7 @@ module ery_cmd_parse #(
           inject_count: s2_q.inject_count,
           inject_pos0: s2_q.inject_pos0,
           inject_pos1: s2_q.inject_pos1,
-          codeword: s2_q.node_write ? CW_W'(node_codeword) : rule_codeword
+          codeword: s2_codeword
       };
     end
   end
@@ -444,9 +582,15 @@ module ery_cmd_parse #(
   // token and completion record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_push_q <= 1'b0;
+      s4_push_q     <= 1'b0;
+      s4_commit_q   <= 1'b0;
+      s4_rollback_q <= 1'b0;
+      s4_barrier_q  <= 1'b0;
     end else if (s4_load) begin
-      s4_push_q <= s3_q.push;
+      s4_push_q     <= s3_q.push;
+      s4_commit_q   <= s3_q.commit;
+      s4_rollback_q <= s3_q.rollback;
+      s4_barrier_q  <= s3_q.barrier;
     end
   end
 
@@ -454,14 +598,14 @@ module ery_cmd_parse #(
     if (s4_load) begin
       s4_index_q <= s3_q.index;
       s4_token_q <= '{
-          op: s3_q.node_write ? ery_pkg::TOK_NODE_WR : ery_pkg::TOK_SLOT_WR,
+          op: s3_q.token_op,
           tree: s3_q.tree,
           level: s3_q.level,
           row: s3_q.row,
           slot: s3_q.slot,
           data: s3_q.codeword ^ flip,
           cpl_tag: s3_q.index[ery_pkg::CPL_TAG_W-1:0],
-          last: 1'b1,
+          last: s3_q.commit,
           batch_len: ery_pkg::BATCH_LEN_W'(1)
       };
       s4_cpl_q <= '{
@@ -469,18 +613,30 @@ module ery_cmd_parse #(
           status: s3_q.status,
           opcode: s3_q.opcode,
           packets: '0,
-          bytes: '0
+          bytes: '0,
+          batch_held: s3_q.held,
+          batch_abort: s3_q.rollback
       };
     end
   end
 
-  // token push and commit
-  assign tok_push = s4_valid_q && s4_push_q && tok_space && s5_ready;
+  // token push, commit and rollback
+  // a batch ended by a NOP commits without a push, and a failing command rolls back without one
+  assign tok_push = s4_done && s4_push_q;
   assign tok_token = s4_token_q;
-  assign tok_commit = tok_push && s4_token_q.last;
+  assign tok_commit = s4_done && s4_commit_q;
+  assign tok_rollback = s4_done && s4_rollback_q;
 
-  // chained commands are rejected, so no entry is ever left uncommitted
-  assign tok_rollback = 1'b0;
+  // open fence or flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_open_q <= 1'b0;
+    end else if (tok_push && s4_barrier_q) begin
+      barrier_open_q <= 1'b1;
+    end else if (barrier_done) begin
+      barrier_open_q <= 1'b0;
+    end
+  end
 
   // completion register, loaded as the token is committed
   always_ff @(posedge clk) begin
@@ -497,6 +653,7 @@ module ery_cmd_parse #(
   logic [INDEX_W-1:0] last_cpl_index_q;
   logic cpl_seen_q;
   logic [2:0] in_flight_q;
+  logic [BATCH_W-1:0] uncommitted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,8 +712,42 @@ module ery_cmd_parse #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tok_push |-> s4_cpl_q.status == ery_pkg::ST_OK);
 
-  nothing_uncommitted :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_push |-> tok_commit);
+  // a batch holds its uncommitted tokens until one command commits or rolls back all of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncommitted_q <= '0;
+    end else if (tok_commit || tok_rollback) begin
+      uncommitted_q <= '0;
+    end else if (tok_push) begin
+      uncommitted_q <= uncommitted_q + 1'b1;
+    end
+  end
+
+  batch_within_largest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(uncommitted_q) + 32'(tok_push) <= CFG.max_batch && batch_tokens_q <= BATCH_FULL);
+
+  commit_or_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tok_commit && tok_rollback));
+
+  rollback_without_push :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_rollback |-> !tok_push);
+
+  commit_has_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_commit |-> tok_push || uncommitted_q != '0);
+
+  held_only_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl_data.batch_held |-> cpl_data.status == ery_pkg::ST_OK
+      && !cpl_data.batch_abort);
+
+  one_barrier_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_push && s4_barrier_q |-> !barrier_open_q);
+
+  barrier_done_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_done |-> barrier_open_q);
 
   cpl_in_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)

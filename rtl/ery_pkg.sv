@@ -421,13 +421,16 @@ package ery_pkg;
     ST_COUNT_ERROR    = 8'h12
   } cpl_status_e;
 
-  // completion record handed to the completion writer
+  // completion record handed to the completion writer. A held record waits for the next record
+  // that is not held, which releases it or, with batch_abort set, turns it into BATCH_ABORTED.
   typedef struct packed {
     logic [15:0] cmd_id;
     cpl_status_e status;
     logic [6:0]  opcode;
     logic [31:0] packets;
     logic [63:0] bytes;
+    logic        batch_held;
+    logic        batch_abort;
   } cpl_t;
 
   // axi4 master

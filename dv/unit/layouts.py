@@ -36,7 +36,8 @@ WALK = (("walking", 1), ("at_leaf", 1), ("row", ROW_W), ("ecc_err", 1), ("err_le
 TREE_RES = (("hit", 1), ("flow", FLOW_W), ("conflict", 1), ("ecc_err", 1), ("err_level", LEVEL_W),
             ("err_row", ROW_W), ("err_slot", 3))
 KEY_SLOT = (("key", KEY_WIDTH), ("length", 14), ("tag", 16), ("stamp", 32))
-CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64))
+CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64), ("batch_held", 1),
+       ("batch_abort", 1))
 KEY_SLOT_W = sum(width for _, width in KEY_SLOT)
 
 

@@ -9,17 +9,25 @@ from dv.builder import Builder
 from dv.gen import generate, random_key, table1_build
 from dv.model import BUILD_NOW, Model
 from dv.model.cases import sequence_cases, validator_cases
-from dv.model.commands import CmdStatus, Command, Opcode, node_write, nop, ovf_write, slot_write
+from dv.model.commands import (CmdStatus, Command, Opcode, fence, flush, map_write, node_write, nop, ovf_write,
+                               slot_write)
+from dv.model.commands import read as read_command
 from dv.model.formats import Lengths, Node, NodeKind, OverflowEntry, SlotData
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, read, reset, start_clock
 
 WATCHDOG_CYCLES = 2000
 TRACE = bool(os.environ.get("ERY_TRACE"))
+ISSUING = {Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.OVF_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.READ, Opcode.FLUSH}
+BARRIER_OPS = {layouts.TOKEN_OPS[Opcode.FENCE], layouts.TOKEN_OPS[Opcode.FLUSH]}
 
 
 class ParseBench:
-    """Feeds ring entries, plays the token FIFO and the completion writer, and checks both against the model."""
+    """Feeds ring entries, plays the token FIFO and the completion writer, and checks both against the model.
+
+    As the completion writer it keeps held records until the record that ends their batch, and it
+    answers the open fence or flush with barrier_done `barrier_delay` cycles after taking its completion.
+    """
 
     def __init__(self, dut):
         self.dut = dut
@@ -37,6 +45,18 @@ class ParseBench:
         self.space_rate = 1.0
         self.ready_rate = 1.0
         self.rng = random.Random(5)
+        self.held = []
+        self.pushes = 0
+        self.rollbacks = 0
+        self.barrier_open = False
+        self.barrier_delay = (0, 0)
+        self.release_edge = None
+        self.pushes_while_open = 0
+        self.barriers = 0
+        self.barrier_edges = []
+        self.release_edges = []
+        self.pushes_at_release = []
+        self.completions_at_release = []
 
     async def start(self):
         dut = self.dut
@@ -46,6 +66,7 @@ class ParseBench:
         dut.cmd_index.value = 0
         dut.cmd_bus_error.value = 0
         dut.inject_en.value = 0
+        dut.barrier_done.value = 0
         dut.tok_space.value = 1
         dut.cpl_ready.value = 1
         await start_clock(dut)
@@ -75,6 +96,10 @@ class ParseBench:
             fields["level"] = want.level
         if want.op == Opcode.SLOT_WR:
             fields["slot"] = want.slot
+        if want.op == Opcode.MAP_WR:
+            fields["data"] = want.live_mask
+        if want.op == Opcode.FLUSH:
+            fields["data"] = want.flow
         wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
         if wrong:
             detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
@@ -83,23 +108,44 @@ class ParseBench:
                              f"(got {dict((k, hex(v)) for k, v in got.items() if k != 'data')}; "
                              f"last statuses {history})")
 
-    def check_completion(self, word):
+    def take_completion(self, word):
+        """Play the completion writer: a held record waits for the record that ends its batch."""
         got = layouts.cpl_fields(word)
+        if got["batch_held"]:
+            if got["status"] != CmdStatus.OK or got["batch_abort"]:
+                raise CheckError(f"edge {self.edge}: held record of command {got['cmd_id']} with status "
+                                 f"{got['status']:#x} and abort {got['batch_abort']}")
+            self.held.append(got)
+            return
+        if got["batch_abort"] and not self.held:
+            raise CheckError(f"edge {self.edge}: command {got['cmd_id']} aborts a batch that holds nothing")
+        for held in self.held:
+            if got["batch_abort"]:
+                held = dict(held, status=int(CmdStatus.BATCH_ABORTED))
+            self.check_completion(held)
+        self.held = []
+        self.check_completion(got)
+
+    def check_completion(self, got):
         if not self.expected_completions:
             raise CheckError(f"edge {self.edge}: completion that no command asked for: {got}")
         want = self.expected_completions.popleft()
         pairs = {"cmd_id": want.cmd_id, "status": want.status, "opcode": want.opcode, "packets": 0, "bytes": 0}
+        if want.status == CmdStatus.OK and want.opcode in (Opcode.FENCE, Opcode.FLUSH):
+            low, high = self.barrier_delay
+            self.release_edge = self.edge + self.rng.randint(low, high)
         wrong = {name: (got[name], value) for name, value in pairs.items() if got[name] != value}
         if wrong:
             detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
             raise CheckError(f"edge {self.edge}: completion of command {want.cmd_id} (opcode {want.opcode:#x}): {detail}")
-        issued = sum(1 for c in self.model.completions[: self.completed + 1] if c.status == 0 and c.opcode in (1, 2))
+        issued = sum(1 for c in self.model.completions[: self.completed + 1] if c.status == 0 and c.opcode in ISSUING)
         if self.committed < issued:
             raise CheckError(f"edge {self.edge}: command {want.cmd_id} completed before its token was committed")
         self.completed += 1
 
     def busy(self):
-        return bool(self.entries or self.expected_completions or self.expected_tokens or self.pending)
+        return bool(self.entries or self.expected_completions or self.expected_tokens or self.pending
+                    or self.barrier_open)
 
     async def cycle(self):
         dut = self.dut
@@ -117,6 +163,8 @@ class ParseBench:
         ready = int(self.rng.random() < self.ready_rate)
         dut.tok_space.value = space
         dut.cpl_ready.value = ready
+        release = self.barrier_open and self.release_edge is not None and self.edge + 1 >= self.release_edge
+        dut.barrier_done.value = int(release)
 
         # sample the handshakes before the edge that takes them
         await ReadOnly()
@@ -135,22 +183,54 @@ class ParseBench:
             dut._log.info("edge %d push %d commit %d rollback %d space %d: tree %d level %d row %d slot %d tag %d",
                           self.edge, read(dut.tok_push), read(dut.tok_commit), read(dut.tok_rollback), space,
                           fields["tree"], fields["level"], fields["row"], fields["slot"], fields["cpl_tag"])
-        if read(dut.tok_push):
+        push, commit, rollback = read(dut.tok_push), read(dut.tok_commit), read(dut.tok_rollback)
+        if commit and rollback:
+            raise CheckError(f"edge {self.edge}: commit and rollback together")
+        if rollback and (push or not self.pending):
+            raise CheckError(f"edge {self.edge}: rollback with a push or with no uncommitted token")
+        if commit and not (push or self.pending):
+            raise CheckError(f"edge {self.edge}: commit with no uncommitted token")
+        if push:
             if not space:
                 raise CheckError(f"edge {self.edge}: token pushed while tok_space was low")
-            self.pending.append(read(dut.tok_token))
-        if read(dut.tok_rollback):
+            word = read(dut.tok_token)
+            self.pending.append(word)
+            self.pushes += 1
+            if layouts.token_fields(word)["op"] in BARRIER_OPS:
+                if self.barrier_open:
+                    raise CheckError(f"edge {self.edge}: fence or flush pushed while another is open")
+                if not commit:
+                    raise CheckError(f"edge {self.edge}: fence or flush pushed without a commit")
+                self.barrier_open = True
+                self.release_edge = None
+                self.barriers += 1
+                self.barrier_edges.append(self.edge)
+            elif self.barrier_open:
+                self.pushes_while_open += 1
+            if layouts.token_fields(word)["last"] != commit:
+                raise CheckError(f"edge {self.edge}: token last flag {layouts.token_fields(word)['last']} "
+                                 f"on a push with commit {commit}")
+        if rollback:
             self.pending.clear()
-        if read(dut.tok_commit):
+            self.rollbacks += 1
+        if commit:
             for word in self.pending:
                 self.check_token(word)
                 self.committed += 1
             self.pending.clear()
             progress = True
         if ready and read(dut.cpl_valid):
-            self.check_completion(read(dut.cpl_data))
+            self.take_completion(read(dut.cpl_data))
             progress = True
-        self.quiet = 0 if progress or not self.busy() else self.quiet + 1
+        if release:
+            self.release_edges.append(self.edge)
+            self.pushes_at_release.append(self.pushes)
+            self.completions_at_release.append(self.completed)
+            self.barrier_open = False
+            self.release_edge = None
+            progress = True
+        waiting = self.release_edge is not None and self.edge < self.release_edge
+        self.quiet = 0 if progress or waiting or not self.busy() else self.quiet + 1
         if self.quiet > WATCHDOG_CYCLES:
             raise CheckError(f"watchdog: no progress for {WATCHDOG_CYCLES} cycles with "
                              f"{len(self.entries)} entries queued and {len(self.expected_completions)} completions due")
@@ -295,6 +375,8 @@ async def malformed_commands(dut):
                 command.inject_pos0 = rng.randrange(410)
                 command.inject_pos1 = rng.randrange(410)
             batch.append(corrupt(command, rng) if rng.random() < 0.6 else command.to_bytes())
+        # a flipped chain flag may leave the last batch open, so a NOP closes the phase
+        batch.append(nop(phase << 12 | 0xFFF))
         bench.queue(batch)
         await bench.drain()
         statuses |= {c.status for c in bench.model.completions}
@@ -357,6 +439,7 @@ async def reset_in_traffic(dut):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.cmd_valid.value = 0
+    dut.barrier_done.value = 0
     for _ in range(4):
         await RisingEdge(dut.clk)
         await ReadOnly()
@@ -372,3 +455,192 @@ async def reset_in_traffic(dut):
     fresh.queue([random_write(fresh.cfg, rng, pool).with_id(0x4000 + n) for n in range(120)])
     await fresh.drain()
 
+
+
+def chained(command):
+    return Command(**{**command.__dict__, "chain": 1})
+
+
+def legal_write(cfg, rng, pool):
+    """A random write that the model accepts on its own."""
+    while True:
+        command = random_write(cfg, rng, pool)
+        if Model(cfg, build=BUILD_NOW).submit(command)[0].status == CmdStatus.OK:
+            return command
+
+
+def numbered(commands, first=0):
+    return [command.with_id(first + number) for number, command in enumerate(commands)]
+
+
+@cocotb.test()
+async def batches_commit_and_roll_back(dut):
+    """Largest batch, one token too long, failures in the middle and at the end, and BAD_BATCH flags."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    rng = random.Random(31)
+    pool = rule_pool(cfg)
+    largest = cfg.max_batch
+
+    def writes(count):
+        return [chained(random_write(cfg, rng, pool)) for _ in range(count)]
+
+    def legal():
+        return legal_write(cfg, rng, pool)
+
+    def closing(count):
+        return [chained(legal()) for _ in range(count - 1)] + [legal()]
+
+    streams = [
+        closing(largest),
+        closing(largest + 1),
+        closing(largest) + [nop()],
+        [chained(legal()) for _ in range(largest)] + [nop()],
+        [chained(legal()) for _ in range(largest)] + [fence()],
+        [chained(legal()) for _ in range(largest - 1)] + [fence()],
+        closing(3) + [chained(node_write(cfg.trees, 1, 0, Node()))] + closing(4),
+        closing(5)[:-1] + [slot_write(0, cfg.leaf_rows, 0)] + [nop()],
+        [chained(legal()), chained(nop()), legal(), legal()],
+        [chained(legal()), chained(fence()), chained(legal()), legal()],
+        [chained(legal()), chained(flush(1)), legal()],
+        [chained(legal()), chained(read_command(0, 1, 0, 0, 0, 0x1000)), legal()],
+        [chained(map_write(0b011)), chained(legal()), map_write(0b101)],
+        [chained(map_write(0b011)), map_write(1 << cfg.trees), legal()],
+        [chained(legal()), chained(legal()), Command(0x09), legal(), legal()],
+        writes(largest + 4) + [nop()],
+    ]
+    for number, stream in enumerate(streams):
+        bench.queue(numbered(stream, number << 8))
+        bench.space_rate = bench.ready_rate = (1.0, 0.6)[number % 2]
+        await bench.drain()
+    statuses = {c.status for c in bench.model.completions}
+    for status in (CmdStatus.BATCH_TOO_LONG, CmdStatus.BATCH_ABORTED, CmdStatus.BAD_BATCH, CmdStatus.OK):
+        if status not in statuses:
+            raise CheckError(f"no completion with status {status.name}")
+    if bench.rollbacks < 6:
+        raise CheckError(f"only {bench.rollbacks} rollbacks seen")
+    dut._log.info("%d completions, %d tokens committed, %d rollbacks", bench.completed, bench.committed,
+                  bench.rollbacks)
+
+
+@cocotb.test()
+async def batch_bus_errors(dut):
+    """A fetch error inside a batch ends it, and entries after a failing command are not checked."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(32)
+    pool = rule_pool(bench.cfg)
+    for _ in range(40):
+        length = rng.randrange(1, bench.cfg.max_batch + 3)
+        commands = [chained(random_write(bench.cfg, rng, pool)) for _ in range(length)]
+        commands.append(random_write(bench.cfg, rng, pool))
+        errors = [rng.random() < 0.08 for _ in commands]
+        bench.queue(numbered(commands, len(bench.model.completions)), errors)
+    bench.space_rate, bench.ready_rate = 0.5, 0.5
+    await bench.drain()
+    statuses = [c.status for c in bench.model.completions]
+    if CmdStatus.BUS_ERROR not in statuses or CmdStatus.BATCH_ABORTED not in statuses:
+        raise CheckError("no bus error or no aborted command in the batch streams")
+
+
+@cocotb.test()
+async def map_fence_flush_validation(dut):
+    """Tree-map writes, fences and flushes, malformed and legal, alone and ending batches."""
+    bench = ParseBench(dut)
+    await bench.start()
+    bench.barrier_delay = (1, 30)
+    cfg = bench.cfg
+    commands = []
+    for mask in (0, 1, (1 << cfg.trees) - 1, 1 << (cfg.trees - 1), 1 << cfg.trees, 0x100, 0x1FF):
+        commands.append(map_write(mask))
+    for dword, bit in ((0, 9), (1, 0), (2, 30), (3, 0), (4, 9), (4, 31), (5, 0), (15, 31)):
+        commands.append(Command(**{**map_write(0b11).__dict__, "extra": 1 << (32 * dword + bit)}))
+        commands.append(Command(**{**fence().__dict__, "extra": 1 << (32 * dword + bit)}))
+        commands.append(Command(**{**flush(5).__dict__, "extra": 1 << (32 * dword + bit)}))
+    for flow in (0, cfg.flows - 1, cfg.flows, 0xFFFF):
+        commands.append(flush(flow))
+    commands += [fence(), fence(), nop(), fence(), Command(Opcode.FENCE, tree=1), fence()]
+    bench.queue(numbered(commands, 0x100))
+    await bench.drain()
+    if bench.barriers < 4:
+        raise CheckError(f"only {bench.barriers} fences issued")
+
+
+@cocotb.test()
+async def fence_holds_the_next(dut):
+    """A second fence, and every command behind it, waits until the open one is done."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(33)
+    pool = rule_pool(bench.cfg)
+    bench.barrier_delay = (300, 300)
+
+    def legal():
+        return legal_write(bench.cfg, rng, pool)
+
+    between = [legal() for _ in range(6)]
+    after = [legal() for _ in range(6)]
+    bench.queue(numbered([fence()] + between + [fence()] + after, 0x200))
+    await bench.drain()
+    first, second = bench.barrier_edges[:2]
+    if second - first < 300 or second <= bench.release_edges[0]:
+        raise CheckError(f"fences pushed at edges {first} and {second}, the first done at {bench.release_edges[0]}")
+    if bench.pushes_at_release[0] != 1 + len(between) or bench.completions_at_release[0] != 1 + len(between):
+        raise CheckError(f"{bench.pushes_at_release[0]} tokens and {bench.completions_at_release[0]} completions "
+                         f"before the first fence was done, expected {1 + len(between)}")
+    if bench.completed != 2 + len(between) + len(after):
+        raise CheckError(f"{bench.completed} completions")
+
+    # the same under random backpressure, with batches ended by fences
+    bench.barrier_delay = (0, 40)
+    bench.space_rate = bench.ready_rate = 0.6
+    commands = []
+    for _ in range(30):
+        length = rng.randrange(0, 5)
+        commands += [chained(legal()) for _ in range(length)]
+        commands.append(fence() if rng.random() < 0.6 else legal())
+    bench.queue(numbered(commands, 0x300))
+    await bench.drain()
+
+
+@cocotb.test()
+async def random_batches(dut):
+    """Random streams of batches, singles, fences and malformed commands under backpressure."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(34)
+    pool = rule_pool(bench.cfg)
+    for phase in range(4):
+        bench.space_rate = rng.choice((1.0, 0.7, 0.3))
+        bench.ready_rate = rng.choice((1.0, 0.7, 0.3))
+        bench.barrier_delay = rng.choice(((0, 0), (0, 20), (10, 80)))
+        commands = []
+        for _ in range(200):
+            choice = rng.random()
+            if choice < 0.01:
+                length = bench.cfg.max_batch + rng.randrange(-1, 3)
+                commands += [chained(legal_write(bench.cfg, rng, pool)) for _ in range(length)]
+                continue
+            if choice < 0.08:
+                command = fence()
+            elif choice < 0.14:
+                command = map_write(rng.getrandbits(bench.cfg.trees + (rng.random() < 0.2)))
+            elif choice < 0.17:
+                command = nop()
+            elif choice < 0.19:
+                command = flush(rng.randrange(2 * bench.cfg.flows))
+            else:
+                command = random_write(bench.cfg, rng, pool)
+            if rng.random() < 0.7:
+                command = chained(command)
+            raw = corrupt(command, rng) if rng.random() < 0.05 else command.to_bytes()
+            commands.append(Command.from_bytes(raw).with_id(phase << 12 | len(commands)))
+        commands.append(nop(phase << 12 | len(commands)))
+        bench.queue(commands)
+        await bench.drain()
+    statuses = {c.status for c in bench.model.completions}
+    dut._log.info("statuses seen: %s, %d rollbacks, %d fences", sorted(statuses), bench.rollbacks, bench.barriers)
+    for status in (CmdStatus.BATCH_TOO_LONG, CmdStatus.BATCH_ABORTED, CmdStatus.BAD_BATCH):
+        if status not in statuses:
+            raise CheckError(f"no completion with status {status.name}")
