@@ -18,6 +18,7 @@ module ery_token_fifo #(
   localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned TOKEN_W = $bits(token_t);
+  localparam int unsigned BATCH_LEN_W = ery_pkg::BATCH_LEN_W;
   localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
 
@@ -29,25 +30,31 @@ module ery_token_fifo #(
     return (addr == LAST) ? '0 : addr + 1'b1;
   endfunction
 
-  logic                 push;
-  logic   [ ADDR_W-1:0] write_ptr_q;
-  logic   [ ADDR_W-1:0] write_ptr_pushed;
-  logic   [ ADDR_W-1:0] commit_ptr_q;
-  logic   [ ADDR_W-1:0] fetch_ptr_q;
-  logic   [COUNT_W-1:0] pending_q;
-  logic   [COUNT_W-1:0] committed_q;
-  logic   [COUNT_W-1:0] unread_q;
-  logic   [COUNT_W-1:0] newly_committed;
-  logic   [COUNT_W-1:0] used;
+  logic                     push;
+  logic   [     ADDR_W-1:0] write_ptr_q;
+  logic   [     ADDR_W-1:0] write_ptr_pushed;
+  logic   [     ADDR_W-1:0] commit_ptr_q;
+  logic   [     ADDR_W-1:0] fetch_ptr_q;
+  logic   [    COUNT_W-1:0] pending_q;
+  logic   [    COUNT_W-1:0] committed_q;
+  logic   [    COUNT_W-1:0] unread_q;
+  logic   [    COUNT_W-1:0] newly_committed;
+  logic   [    COUNT_W-1:0] used;
+  logic                     length_write;
 
-  logic                 read;
-  logic                 read_busy_q;
-  logic   [TOKEN_W-1:0] read_data;
-  logic   [        1:0] out_count;
-  logic                 head_valid_q;
-  token_t               head_q;
-  logic                 skid_valid_q;
-  token_t               skid_q;
+  logic   [BATCH_LEN_W-1:0] read_length;
+  logic   [BATCH_LEN_W-1:0] group_left_q;
+  logic                     group_start;
+  token_t                   read_token;
+
+  logic                     read;
+  logic                     read_busy_q;
+  logic   [    TOKEN_W-1:0] read_data;
+  logic   [            1:0] out_count;
+  logic                     head_valid_q;
+  token_t                   head_q;
+  logic                     skid_valid_q;
+  token_t                   skid_q;
 
   // space and commit
   assign used = committed_q + pending_q;
@@ -89,6 +96,41 @@ module ery_token_fifo #(
       .rd_data(read_data)
   );
 
+  // batch lengths
+  // the first token of a batch is written before its length is known, so the commit writes the
+  // length of the whole group into a side store at the group's first entry. The read side counts
+  // each group down and shows the length on its first token only, and zero on the others.
+  assign length_write = commit && (newly_committed != '0);
+
+  ery_ram_2p #(
+      .WIDTH        (BATCH_LEN_W),
+      .DEPTH        (DEPTH),
+      .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
+  ) u_lengths (
+      .clk    (clk),
+      .wr_en  (length_write),
+      .wr_addr(commit_ptr_q),
+      .wr_data(BATCH_LEN_W'(newly_committed)),
+      .rd_en  (read),
+      .rd_addr(fetch_ptr_q),
+      .rd_data(read_length)
+  );
+
+  assign group_start = (group_left_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_left_q <= '0;
+    end else if (read_busy_q) begin
+      group_left_q <= group_start ? read_length - 1'b1 : group_left_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_token = token_t'(read_data);
+    read_token.batch_len = group_start ? read_length : '0;
+  end
+
   // head prefetch
   // the head and skid registers and the read in flight hold at most two entries, enough for
   // one pop per cycle across the read latency
@@ -124,12 +166,12 @@ module ery_token_fifo #(
   always_ff @(posedge clk) begin
     if (head_valid_q && !pop) begin
       if (!skid_valid_q && read_busy_q) begin
-        skid_q <= token_t'(read_data);
+        skid_q <= read_token;
       end
     end else if (skid_valid_q) begin
       head_q <= skid_q;
     end else if (read_busy_q) begin
-      head_q <= token_t'(read_data);
+      head_q <= read_token;
     end
   end
 
@@ -160,6 +202,39 @@ module ery_token_fifo #(
   head_is_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid_q |-> 32'(committed_q) >= 32'(out_count));
+
+  // the entries still to be read are exactly those from the fetch pointer up to the commit
+  // pointer, so nothing beyond the commit pointer is ever read
+  logic [COUNT_W:0] unread_span;
+  logic [BATCH_LEN_W-1:0] pop_left_q;
+
+  assign unread_span = (commit_ptr_q >= fetch_ptr_q) ?
+      (COUNT_W + 1)'(commit_ptr_q - fetch_ptr_q)
+      : (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'(commit_ptr_q) - (COUNT_W + 1)'(fetch_ptr_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_left_q <= '0;
+    end else if (pop_left_q != '0) begin
+      pop_left_q <= pop_left_q - 1'b1;
+    end else if (pop && head_q.batch_len > BATCH_LEN_W'(1)) begin
+      pop_left_q <= head_q.batch_len - 1'b1;
+    end
+  end
+
+  nothing_uncommitted_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (unread_q == COUNT_FULL) ? (unread_span == '0)
+      : (unread_span == (COUNT_W + 1)'(unread_q)));
+
+  group_length_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_busy_q && group_start |-> read_length != '0
+      && 32'(read_length) <= CFG.max_batch);
+
+  batch_leaves_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_left_q != '0 |-> head_valid_q && pop && head_q.batch_len == '0);
 `endif
 
 endmodule
