@@ -1,38 +1,43 @@
 module ery_cmd_cpl #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  ery_pkg::reg_cfg_t                           reg_cfg,
-    input  logic                                        cpl_valid,
-    output logic                                        cpl_ready,
-    input  ery_pkg::cpl_t                               cpl_data,
-    output logic              [  ery_pkg::AXI_ID_W-1:0] m_axi_awid,
-    output logic              [ery_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic              [                    7:0] m_axi_awlen,
-    output logic              [                    2:0] m_axi_awsize,
-    output logic              [                    1:0] m_axi_awburst,
-    output logic                                        m_axi_awlock,
-    output logic              [                    3:0] m_axi_awcache,
-    output logic              [                    2:0] m_axi_awprot,
-    output logic                                        m_axi_awvalid,
-    input  logic                                        m_axi_awready,
-    output logic              [ery_pkg::AXI_DATA_W-1:0] m_axi_wdata,
-    output logic              [ery_pkg::AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                                        m_axi_wlast,
-    output logic                                        m_axi_wvalid,
-    input  logic                                        m_axi_wready,
-    input  logic              [  ery_pkg::AXI_ID_W-1:0] m_axi_bid,
-    input  logic              [                    1:0] m_axi_bresp,
-    input  logic                                        m_axi_bvalid,
-    output logic                                        m_axi_bready,
-    output logic              [                   15:0] cpl_credit,
-    output logic                                        cpl_accepted,
-    output logic              [                   15:0] cpl_tail,
-    output logic                                        cpl_written,
-    output logic                                        cmd_rejected,
-    output logic                                        cpl_write_error,
-    output logic                                        idle
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  ery_pkg::reg_cfg_t                                reg_cfg,
+    input  logic                                             cpl_valid,
+    output logic                                             cpl_ready,
+    input  ery_pkg::cpl_t                                    cpl_data,
+    input  logic                   [                    1:0] release_valid,
+    input  ery_pkg::token_exit_t   [                    1:0] release_i,
+    input  logic                                             flush_done_valid,
+    input  ery_pkg::flush_counts_t                           flush_done_counts,
+    output logic                                             barrier_done,
+    output logic                   [  ery_pkg::AXI_ID_W-1:0] m_axi_awid,
+    output logic                   [ery_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic                   [                    7:0] m_axi_awlen,
+    output logic                   [                    2:0] m_axi_awsize,
+    output logic                   [                    1:0] m_axi_awburst,
+    output logic                                             m_axi_awlock,
+    output logic                   [                    3:0] m_axi_awcache,
+    output logic                   [                    2:0] m_axi_awprot,
+    output logic                                             m_axi_awvalid,
+    input  logic                                             m_axi_awready,
+    output logic                   [ery_pkg::AXI_DATA_W-1:0] m_axi_wdata,
+    output logic                   [ery_pkg::AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                             m_axi_wlast,
+    output logic                                             m_axi_wvalid,
+    input  logic                                             m_axi_wready,
+    input  logic                   [  ery_pkg::AXI_ID_W-1:0] m_axi_bid,
+    input  logic                   [                    1:0] m_axi_bresp,
+    input  logic                                             m_axi_bvalid,
+    output logic                                             m_axi_bready,
+    output logic                   [                   15:0] cpl_credit,
+    output logic                                             cpl_accepted,
+    output logic                   [                   15:0] cpl_tail,
+    output logic                                             cpl_written,
+    output logic                                             cmd_rejected,
+    output logic                                             cpl_write_error,
+    output logic                                             idle
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -47,6 +52,10 @@ module ery_cmd_cpl #(
   localparam int unsigned ENTRY_STRB_W = ery_pkg::CPL_BYTES;
   localparam int unsigned DEPTH = CFG.cpl_entries;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned BUF_PTR_W = ery_pkg::clog2_min1(DEPTH);
+  localparam logic [BUF_PTR_W-1:0] BUF_LAST = BUF_PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] BUF_FULL = COUNT_W'(DEPTH);
+  localparam int unsigned LANE_COUNT = 2;
 
   // writes in flight are bounded only by this count. It covers a 256-cycle write response
   // latency at one completion every two cycles, the most that the fetch can deliver.
@@ -54,52 +63,70 @@ module ery_cmd_cpl #(
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned FLAG_W = $clog2(OUTSTANDING);
 
-  if (LANES != 2) begin : g_lanes_check
-    $error("ery_cmd_cpl: a data beat must hold exactly two completion entries");
+  if (LANES != 2 || ENTRY_W != 128) begin : g_lanes_check
+    $error("ery_cmd_cpl: a data beat must hold exactly two 16-byte completion entries");
   end
 
   // flush counts do not travel with the parser's record, so the buffer keeps only the first
-  // dword's fields.
+  // dword's fields
   typedef struct packed {
     logic [15:0]          cmd_id;
     ery_pkg::cpl_status_e status;
     logic [6:0]           opcode;
   } entry_t;
 
-  logic                         active_q;
-  logic   [        INDEX_W-1:0] ring_mask_q;
+  logic                                         active_q;
+  logic                   [        INDEX_W-1:0] ring_mask_q;
 
   // buffer
-  logic                         buf_push;
-  logic                         buf_pop;
-  logic                         buf_full;
-  logic                         buf_empty;
-  logic   [        COUNT_W-1:0] buf_count;
-  entry_t                       buf_head;
+  logic                                         buf_push;
+  logic                                         buf_pop;
+  logic                                         buf_full;
+  logic                                         buf_empty;
+  entry_t                                       buf_head;
+  entry_t                                       entries_q        [DEPTH];
+  logic                   [      BUF_PTR_W-1:0] buf_wr_ptr_q;
+  logic                   [      BUF_PTR_W-1:0] buf_rd_ptr_q;
+  logic                   [        COUNT_W-1:0] buf_count_q;
+  logic                   [          DEPTH-1:0] held_q;
+  logic                   [          DEPTH-1:0] aborted_q;
+  logic                                         head_held;
+  logic                                         head_aborted;
+
+  // fence and flush
+  logic                                         head_barrier;
+  logic                                         head_flush;
+  logic                                         barrier_ready;
+  logic                   [     LANE_COUNT-1:0] released_q;
+  logic                                         flush_done_q;
+  ery_pkg::flush_counts_t                       counts_q;
+  ery_pkg::cpl_status_e                         head_status;
+  logic                   [               31:0] head_packets;
+  logic                   [               63:0] head_bytes;
 
   // credit
-  logic   [        INDEX_W-1:0] accept_ptr_q;
-  logic   [        INDEX_W-1:0] credit_q;
-  logic                         accepted_q;
-  logic                         accepted_qq;
+  logic                   [        INDEX_W-1:0] accept_ptr_q;
+  logic                   [        INDEX_W-1:0] credit_q;
+  logic                                         accepted_q;
+  logic                                         accepted_qq;
 
   // write issue
-  logic   [        INDEX_W-1:0] wr_ptr_q;
-  logic   [        INDEX_W-1:0] wr_next_q;
-  logic                         phase_q;
-  logic                         ring_room;
-  logic                         slot_free;
-  logic                         issue;
-  logic   [               31:0] entry_dw0;
-  logic   [           PAGE_W:0] page_sum;
-  logic   [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
-  logic   [        ENTRY_W-1:0] entry;
-  logic   [  OUTSTANDING_W-1:0] outstanding_q;
-  logic   [    OUTSTANDING-1:0] rejected_q;
+  logic                   [        INDEX_W-1:0] wr_ptr_q;
+  logic                   [        INDEX_W-1:0] wr_next_q;
+  logic                                         phase_q;
+  logic                                         ring_room;
+  logic                                         slot_free;
+  logic                                         issue;
+  logic                   [               31:0] entry_dw0;
+  logic                   [           PAGE_W:0] page_sum;
+  logic                   [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
+  logic                   [        ENTRY_W-1:0] entry;
+  logic                   [  OUTSTANDING_W-1:0] outstanding_q;
+  logic                   [    OUTSTANDING-1:0] rejected_q;
 
   // responses
-  logic                         b_take;
-  logic   [        INDEX_W-1:0] tail_q;
+  logic                                         b_take;
+  logic                   [        INDEX_W-1:0] tail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,21 +141,109 @@ module ery_cmd_cpl #(
   // completion buffer
   assign cpl_ready = !buf_full;
   assign buf_push  = cpl_valid && cpl_ready;
+  assign buf_full  = (buf_count_q == BUF_FULL);
+  assign buf_empty = (buf_count_q == '0);
 
-  ery_fifo #(
-      .T(entry_t),
-      .DEPTH(DEPTH)
-  ) u_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (buf_push),
-      .push_data('{cmd_id: cpl_data.cmd_id, status: cpl_data.status, opcode: cpl_data.opcode}),
-      .full     (buf_full),
-      .pop      (buf_pop),
-      .pop_data (buf_head),
-      .empty    (buf_empty),
-      .count    (buf_count)
-  );
+  always_ff @(posedge clk) begin
+    if (buf_push) begin
+      entries_q[buf_wr_ptr_q] <= '{
+          cmd_id: cpl_data.cmd_id,
+          status: cpl_data.status,
+          opcode: cpl_data.opcode
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_wr_ptr_q <= '0;
+      buf_rd_ptr_q <= '0;
+      buf_count_q  <= '0;
+    end else begin
+      if (buf_push) begin
+        buf_wr_ptr_q <= (buf_wr_ptr_q == BUF_LAST) ? '0 : buf_wr_ptr_q + 1'b1;
+      end
+      if (buf_pop) begin
+        buf_rd_ptr_q <= (buf_rd_ptr_q == BUF_LAST) ? '0 : buf_rd_ptr_q + 1'b1;
+      end
+      buf_count_q <= buf_count_q + COUNT_W'(buf_push) - COUNT_W'(buf_pop);
+    end
+  end
+
+  // batch hold
+  // the held entries are always the youngest in the buffer and belong to the one open batch. The
+  // next record that is not held ends that batch, which releases them or marks them aborted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      aborted_q <= '0;
+    end else if (buf_push) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (BUF_PTR_W'(i) == buf_wr_ptr_q) begin
+          held_q[i]    <= cpl_data.batch_held;
+          aborted_q[i] <= 1'b0;
+        end else if (!cpl_data.batch_held) begin
+          held_q[i]    <= 1'b0;
+          aborted_q[i] <= aborted_q[i] || (cpl_data.batch_abort && held_q[i]);
+        end
+      end
+    end
+  end
+
+  // head select, written as a mux so that no read indexes past the last entry
+  always_comb begin
+    buf_head     = '0;
+    head_held    = 1'b0;
+    head_aborted = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (buf_rd_ptr_q == BUF_PTR_W'(i)) begin
+        buf_head     = entries_q[i];
+        head_held    = held_q[i];
+        head_aborted = aborted_q[i];
+      end
+    end
+  end
+
+  // fence and flush completion
+  // releases and the flush counts may come before the record reaches the head, in any order.
+  // Only one fence or flush is open at a time, so one set of flags serves, and it is cleared
+  // when the completion is issued.
+  assign head_barrier = !head_aborted && (buf_head.status == ery_pkg::ST_OK)
+      && (buf_head.opcode == ery_pkg::OP_FENCE[6:0] || buf_head.opcode == ery_pkg::OP_FLUSH[6:0]);
+  assign head_flush = head_barrier && (buf_head.opcode == ery_pkg::OP_FLUSH[6:0]);
+  assign barrier_ready = (&released_q) && (flush_done_q || !head_flush);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q   <= '0;
+      flush_done_q <= 1'b0;
+      counts_q     <= '0;
+      barrier_done <= 1'b0;
+    end else begin
+      if (issue && head_barrier) begin
+        released_q   <= '0;
+        flush_done_q <= 1'b0;
+      end else begin
+        released_q   <= released_q | release_valid;
+        flush_done_q <= flush_done_q || flush_done_valid;
+      end
+      if (flush_done_valid) begin
+        counts_q <= flush_done_counts;
+      end
+      barrier_done <= issue && head_barrier;
+    end
+  end
+
+  always_comb begin
+    head_status  = head_aborted ? ery_pkg::ST_BATCH_ABORTED : buf_head.status;
+    head_packets = '0;
+    head_bytes   = '0;
+    if (head_flush) begin
+      head_status  = counts_q.error ? ery_pkg::ST_COUNT_ERROR : ery_pkg::ST_OK;
+      head_packets = counts_q.packets;
+      head_bytes   = counts_q.bytes;
+    end
+  end
 
   // ring credit
   // the credit counts ring slots not yet promised to a completion. It is registered, so an
@@ -157,11 +272,12 @@ module ery_cmd_cpl #(
   assign ring_room = (wr_next_q != reg_cfg.cpl_head);
   assign slot_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   assign issue = !buf_empty && ring_room && slot_free
-      && (outstanding_q < OUTSTANDING_W'(OUTSTANDING));
+      && (outstanding_q < OUTSTANDING_W'(OUTSTANDING))
+      && !head_held && (!head_barrier || barrier_ready);
   assign buf_pop = issue;
 
-  assign entry_dw0 = {phase_q, buf_head.opcode, buf_head.status, buf_head.cmd_id};
-  assign entry = {{(ENTRY_W - 32) {1'b0}}, entry_dw0};
+  assign entry_dw0 = {phase_q, buf_head.opcode, head_status, buf_head.cmd_id};
+  assign entry = {head_bytes, head_packets, entry_dw0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,7 +366,7 @@ module ery_cmd_cpl #(
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      rejected_q[wr_ptr_q[FLAG_W-1:0]] <= (buf_head.status != ery_pkg::ST_OK);
+      rejected_q[wr_ptr_q[FLAG_W-1:0]] <= (head_status != ery_pkg::ST_OK);
     end
   end
 
@@ -271,7 +387,7 @@ module ery_cmd_cpl #(
 
   logic unused_cpl;
   assign unused_cpl = ^{
-    reg_cfg, cpl_data.packets, cpl_data.bytes, m_axi_bid, m_axi_bresp[0], buf_count
+    reg_cfg, cpl_data.packets, cpl_data.bytes, m_axi_bid, m_axi_bresp[0], release_i
   };
 
 `ifndef SYNTHESIS
@@ -327,6 +443,27 @@ module ery_cmd_cpl #(
   b_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_bvalid |-> m_axi_bid == ery_pkg::AXI_ID_CPL);
+
+  one_release_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_valid & released_q) == '0);
+
+  release_of_fence_or_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid[0] |-> release_i[0].op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
+
+  release_of_fence_or_flush_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid[1] |-> release_i[1].op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
+
+  one_flush_count :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done_valid |-> !flush_done_q);
+
+  held_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !head_held);
+
+  held_record_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_push && cpl_data.batch_held |-> cpl_data.status == ery_pkg::ST_OK);
 
   credit_never_over_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
