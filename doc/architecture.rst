@@ -108,10 +108,27 @@ The fetch engine reads the command ring with AXI4 bursts of up to eight commands
 in flight to fetch at twice the write target with a host read latency of 256 cycles. It reserves room
 for each burst in its command buffer before issuing it, so read data is always accepted, and it never
 fetches a command that could not be given a completion. The parser validates every field, encodes the
-row as a SECDED codeword (applying the error-injection field when enabled) and pushes one token into the
-token FIFO. The token FIFO has a speculative write pointer and a commit pointer, so that a batch becomes
-visible to admission whole or not at all. The completion writer writes 16-byte completions in ring order
-from a buffer of 128 entries and stops the fetch when the completion ring is full.
+row as a SECDED codeword (applying the error-injection field when enabled) and pushes one token into both
+token FIFOs, one per lane, in the same cycle. Each token FIFO has a speculative write pointer and a
+commit pointer, so that a batch becomes visible to admission whole or not at all. The check stage of the
+parser sees the commands one at a time in ring order and keeps the token count of the open batch and a
+flag for the rest of a failed batch. The last command of a batch commits it, also when that command is a
+NOP that pushes nothing, and a failing command rolls back the tokens already pushed.
+
+Admission needs the whole length of a batch at its first token, which was written before the length was
+known. Each token FIFO therefore has a side store of one length per entry. A commit writes the number of
+tokens it makes visible into the entry of the first of them. The read side counts each committed group
+down, so the first token of a group carries the group's length to admission and every other token
+carries zero.
+
+The completion writer writes 16-byte completions in ring order from a buffer of 128 entries and stops the
+fetch when the completion ring is full. The record of a command inside an open batch is marked as held
+and is not written. The next record that is not held ends the batch and releases the held entries, or
+marks them to be written as BATCH_ABORTED when it carries the abort flag. A fence or flush record waits
+at the head of the buffer until both lanes have released its token, and a flush also until its counts
+have arrived. The writer pulses ``barrier_done`` to the parser when it issues that completion, and the
+parser holds a later fence or flush in its token stage until then, which holds every command behind it
+too. A fence or flush that fails validation is not held.
 
 Memories
 --------
@@ -145,6 +162,9 @@ count mostly sets the wiring and the output mux.
    * - token FIFO
      - 128 per lane
      - token, 442 bits
+   * - token FIFO batch lengths
+     - 128 per lane, in flops
+     - group length, 7 bits
 
 Budgets
 -------

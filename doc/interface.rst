@@ -885,8 +885,10 @@ Batches
 A batch is a run of commands in which every command but the last has its chain flag set. Its tokens
 enter each lane back to back with no key between them, or not at all. The largest batch is counted in
 tokens, and an overflow write counts one. Node, rule-slot, overflow and tree-map writes may carry the
-chain flag. NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A batch is committed
-to both token FIFOs when its last command passes validation.
+chain flag. NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A FENCE or FLUSH that
+ends a batch is its last token and counts towards its length. A batch is committed to both token FIFOs
+when its last command passes validation, and a batch ended by a NOP is committed without a token of
+the NOP.
 
 If any command of a batch fails validation, the whole batch is dropped with no side effect. Its tokens
 are rolled back from both token FIFOs when the failing command is parsed. The failing command gets its
@@ -1489,10 +1491,11 @@ Fence and flush against results
 
 Two fences or flushes
    At most one fence or flush is open at a time, from the cycle its token is written to the token FIFOs
-   until it completes. The command processor holds a later FENCE or FLUSH, and every command behind it,
-   until the open one completes, so no token of them enters either lane before then. Whether a FENCE or
-   FLUSH that fails validation is held in the same way is free, because its completion waits for the
-   open one in any case.
+   until its completion write is issued on the AXI4 master. That happens once it is done, every
+   completion ahead of it has been issued and the completion ring has room. The command processor
+   holds a later FENCE or FLUSH, and every command behind it, until then, so no token of them enters
+   either lane before the open one completes. Whether a FENCE or FLUSH that fails validation is held in
+   the same way is free, because its completion waits for the open one in any case.
 
 Read-back
    A read returns the named lane's row as it stands at the read token's position in that lane, after
@@ -1767,14 +1770,15 @@ flow's four banks in different cycles.
 Features absent from this build
 -------------------------------
 
-The present build contains both lanes end to end, node and rule-slot writes, NOP, initialization, SECDED on
-every row written and the lookup-path check. It answers in place of the rest as follows.
+The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, batches, NOP,
+initialization, SECDED on every row written and the lookup-path check. It answers in place of the rest
+as follows.
 
-* OVF_WR, MAP_WR, FENCE, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered
-  with NOT_SUPPORTED. A command with the chain flag set is answered with NOT_SUPPORTED whatever its
-  opcode. NOT_SUPPORTED is checked right after BAD_OPCODE. Every ring entry is a command of its own, so
-  an overflow write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR
-  gives BAD_OPCODE.
+* OVF_WR, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered with
+  NOT_SUPPORTED, with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and
+  it fails a batch as any other status does. Every ring entry is a command of its own, so an overflow
+  write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR gives
+  BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
 * The scrubber, the error log, the flow counters and the export sweep are absent. EXP_BASE_LO to
   EXP_TAIL, ECC_CORRECTED, ECC_UNCORRECTED and the error log window read as zero and ignore writes.
