@@ -21,8 +21,8 @@ completion the host had read before the key was accepted.
 Completions must come in ring order with the command id, opcode and status that the model gives. The
 testbench records the token position of every fence and the cycle in which its completion is written.
 No result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at
-most one fence is open, every result ahead of a fence must also be accepted before any key behind the
-next fence is admitted. Monitors on every port check the handshakes and the bursts, and every valid and
+most one fence is open, no key behind the next fence may be admitted in either lane before the open
+fence's completion write is issued or before every result ahead of the open fence has been accepted. Monitors on every port check the handshakes and the bursts, and every valid and
 ready output of the top must be low in every cycle held in reset. Each test ends with a probe key in
 each lane, whose stamp must equal the number of committed tokens.
 

@@ -83,7 +83,7 @@ class EryEnv(uvm_env):
 
     def on_written(self, command):
         if command.fence:
-            self.fences.fence_written(command.position, command.written)
+            self.fences.fence_written(command.position, command.issued, command.written)
 
     def on_complete(self, command):
         if command.fence:

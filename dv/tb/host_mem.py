@@ -52,6 +52,8 @@ class HostMemory(Agent):
         self.ar_cycles = []
         self.error_beats = set()
         self.error_beats_sent = 0
+        # write address cycle of the burst that the write hooks are handed
+        self.write_issued = -1
 
         def port(name):
             return Port(getattr(dut, f"m_axi_{name}"))
@@ -237,6 +239,7 @@ class HostMemory(Agent):
                     self.fail(f"write strobe {strb:#010x} outside a {1 << burst.size}-byte beat at {start:#x}")
                 addr = start & ~(DATA_BYTES - 1)
                 raw = data.to_bytes(DATA_BYTES, "little")
+                self.write_issued = burst.accepted
                 for hook in self.write_hooks:
                     hook(addr, strb, raw)
                 self._store(addr, strb, raw)

@@ -29,6 +29,7 @@ class Expected:
     completion: object
     seq: int
     position: object = None
+    issued: int = -1
     written: int = -1
     completed: int = -1
 
@@ -293,6 +294,7 @@ class RingDriver(Agent):
         if waiting >= len(self.expected):
             self.fail(f"completion written at index {index} with no command waiting for it")
         expected = self.expected[waiting]
+        expected.issued = self.mem.write_issued
         expected.written = self.bench.cycle
         self.written += 1
         if self.on_written is not None:

@@ -42,25 +42,28 @@ class TokenLedger:
         self.fence_floors.clear()
 
 
-# Fences in ring order with their token positions and completion write cycles. A result whose stamp is
-# at or below a fence's position must be accepted before that fence's completion is written. Because
-# a second fence is held until the open one completes, every result ahead of a fence must also be
-# accepted before any key behind the next fence is admitted, in either lane.
+# Fences in ring order with their token positions and the cycles of their completion write (address
+# and data). A result whose stamp is at or below a fence's position must be accepted before that
+# fence's completion is written. A second fence is held until the completion write of the open one is
+# issued, so no key behind the next fence can be admitted before then, in either lane.
 class FenceLog:
     def __init__(self, bench):
         self.bench = bench
         self.positions = []
+        self.issued = []
         self.written = []
         self.checked_pairs = 0
 
     def reset(self):
         self.positions.clear()
+        self.issued.clear()
         self.written.clear()
 
-    def fence_written(self, position, cycle):
+    def fence_written(self, position, issued, cycle):
         if self.positions and position <= self.positions[-1]:
             self.bench.fail(f"fence at token {position} completed after the fence at token {self.positions[-1]}")
         self.positions.append(position)
+        self.issued.append(issued)
         self.written.append(cycle)
 
     def check_result(self, lane, where, stamp, handshake):
@@ -70,11 +73,19 @@ class FenceLog:
                             f"after the completion of the fence at token {self.positions[index]} was written "
                             f"in cycle {self.written[index]}")
 
+    # A key accepted in cycle t enters its lane in t+2, so a token ahead of it entered by t+1.
     def check_pairs(self, boards):
-        for first, second in zip(self.positions, self.positions[1:]):
-            last_ahead = max((board.last_handshake_at_or_below(first) for board in boards), default=-1)
+        for index, (first, second) in enumerate(zip(self.positions, self.positions[1:])):
             behind = [cycle for cycle in (board.first_accept_above(second) for board in boards) if cycle is not None]
-            if behind and last_ahead >= min(behind) + 2:
+            if not behind:
+                continue
+            issued = self.issued[index]
+            if min(behind) + 2 <= issued:
+                self.bench.fail(f"a key behind the fence at token {second} was accepted in cycle {min(behind)}, "
+                                f"before the completion write of the open fence at token {first} was issued "
+                                f"in cycle {issued}")
+            last_ahead = max(board.last_handshake_at_or_below(first) for board in boards)
+            if last_ahead >= min(behind) + 2:
                 self.bench.fail(f"a key behind the fence at token {second} was accepted in cycle {min(behind)}, "
                                 f"but a result ahead of the open fence at token {first} was accepted only in "
                                 f"cycle {last_ahead}")
