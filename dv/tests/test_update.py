@@ -538,6 +538,47 @@ class FenceStallTest(UpdateTest):
 
 
 @pyuvm.test()
+class FenceAlignmentTest(UpdateTest):
+    """A fence with a lone key in each lane placed at every offset around it, so that the fence leaves a
+    lane in each cycle around its key's result handshake, and no key behind it to wait for."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        table = await install_ports(env, per_tree=2)
+        await env.drain()
+        make_key = PortKeys(table)
+        handshakes = log_handshakes(env)
+        for lane in LANES:
+            env.monitors[lane].pattern = ReadyPattern(env.seed + lane, probability=0.7)
+
+        # cycles from the handshake of a result ahead of the fence to the fence's completion write
+        gaps = ([], [])
+        for offset in range(16, 80):
+            env.submit([fence()])
+            await bench.wait(offset)
+            env.sources[0].push(make_key(rng)[0])
+            await bench.wait(rng.randrange(3))
+            env.sources[1].push(make_key(rng)[0])
+            await env.wait_commands(limit=400)
+            await env.drain()
+            done = env.ring.history[-1]
+            for lane in LANES:
+                res, cycle = handshakes[lane][-1]
+                if res.stamp <= done.position:
+                    gaps[lane].append(done.written - cycle)
+        for lane in LANES:
+            self.logger.info("lane %d: %d keys ahead of their fence, completion written %s cycles after "
+                             "their results", lane, len(gaps[lane]), sorted(set(gaps[lane]))[:8])
+            bench.check(len(gaps[lane]) >= 8 and min(gaps[lane]) <= 8,
+                        f"lane {lane} keys never met their fence's exit: gaps {sorted(gaps[lane])}")
+        await self.finish(env)
+
+
+@pyuvm.test()
 class MoveDoubleHitTest(UpdateTest):
     """A megaflow moved between live trees by an insert and a delete in both lanes, a second flow index
     on its keys, a copy in the spare, and the move back as one batch."""
