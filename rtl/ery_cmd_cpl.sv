@@ -56,6 +56,8 @@ module ery_cmd_cpl #(
   localparam logic [BUF_PTR_W-1:0] BUF_LAST = BUF_PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] BUF_FULL = COUNT_W'(DEPTH);
   localparam int unsigned LANE_COUNT = 2;
+  localparam logic [6:0] FENCE_OPCODE = 7'(ery_pkg::OP_FENCE);
+  localparam logic [6:0] FLUSH_OPCODE = 7'(ery_pkg::OP_FLUSH);
 
   // writes in flight are bounded only by this count. It covers a 256-cycle write response
   // latency at one completion every two cycles, the most that the fetch can deliver.
@@ -209,8 +211,8 @@ module ery_cmd_cpl #(
   // Only one fence or flush is open at a time, so one set of flags serves, and it is cleared
   // when the completion is issued.
   assign head_barrier = !head_aborted && (buf_head.status == ery_pkg::ST_OK)
-      && (buf_head.opcode == ery_pkg::OP_FENCE[6:0] || buf_head.opcode == ery_pkg::OP_FLUSH[6:0]);
-  assign head_flush = head_barrier && (buf_head.opcode == ery_pkg::OP_FLUSH[6:0]);
+      && (buf_head.opcode == FENCE_OPCODE || buf_head.opcode == FLUSH_OPCODE);
+  assign head_flush = head_barrier && (buf_head.opcode == FLUSH_OPCODE);
   assign barrier_ready = (&released_q) && (flush_done_q || !head_flush);
 
   always_ff @(posedge clk or negedge rst_n) begin
