@@ -173,6 +173,9 @@ class BatchTooLongTest(UpdateTest):
     async def scenario(self, env):
         bench = env.bench
         rng = random.Random(env.seed)
+
+        # the ring driver frees an entry at its completion, so a ring of 64 cannot hold a full-size batch
+        env.ring.cmd_log2 = 8
         await env.ring.configure()
         env.ring.strict_status = False
         table = await install_ports(env)
