@@ -240,7 +240,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
-   * - ``update``
+   * - ``update``, ``top_full``
      - ``BatchTooLongTest``
      - OK for a batch of exactly the largest size and for one closed by a NOP, BATCH_TOO_LONG for the
        token past it (a write or a closing FENCE) and BATCH_ABORTED for the rest, no token of a refused

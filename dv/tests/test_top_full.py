@@ -6,6 +6,7 @@ from dv.gen.table1 import table1_build, table1_keys
 from dv.model import Rule
 from dv.model import regs as regmap
 from dv.tb import EryTest
+from dv.tests.test_update import BatchTooLongTest
 
 LATENCY_LIMIT = 48
 
@@ -53,3 +54,8 @@ class FullSizeLatencyTest(EryTest):
                             f"lane {board.lane}: {board.results} results for {len(keys)} keys")
             env.bench.check(list(seen) == [env.latency],
                             f"lane {board.lane}: latencies {sorted(seen)}, expected only {env.latency}")
+
+
+
+# the largest batch is 64 tokens at this size, against 16 in the update suite
+pyuvm.test()(BatchTooLongTest)
