@@ -101,6 +101,14 @@ index is a miss, one index is a hit even when it is seen several times, and two 
 conflict error. The result carries the key's tag and its token stamp, the count of tokens that entered
 the lane before the key.
 
+Fences and flushes are released at the merger. A counter holds the number of keys that have entered
+the merger and whose results are not yet accepted at the output. When a fence or flush token enters the
+merger it takes that count, less a result accepted in the same cycle, and the lane releases the token
+once as many results have been accepted, or in the next cycle when the count is zero. The release is a
+one-cycle pulse per lane to the completion writer with the token's op and completion tag. Because the
+command processor keeps at most one fence or flush open, one counter per lane is enough, and an
+assertion checks that a second one never arrives while one waits. Other tokens are not released.
+
 Command processor
 -----------------
 

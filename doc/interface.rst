@@ -1481,9 +1481,10 @@ Tree-map write
    and keys behind it the new one, consistently with their stamps.
 
 Fence and flush against results
-   When a fence or flush token leaves a lane, the lane records how many results its result buffer holds
-   and releases the token once that many results have been accepted at its output, at once if there are
-   none. A fence is done in a lane when it is released there. A flush is done in a lane when it is
+   When a fence or flush token passes the merger stage of a lane, the lane counts the keys ahead of it
+   whose results have not yet been accepted at its output, in the merger and in the result buffer. It
+   releases the token once that many results have been accepted, at once if there are none. A fence is
+   done in a lane when it is released there. A flush is done in a lane when it is
    released and its counter read is back, in either order. Either completes when it is done in both
    lanes (see `Completions`_). A fence issued while an output is stalled therefore waits for the stall.
    Once it has completed, no result of a key admitted before it is still to come in either lane, and the

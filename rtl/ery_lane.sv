@@ -10,8 +10,8 @@ module ery_lane #(
     input  logic                                             m_res_tready,
     output result_t                                          m_res_tdata,
     output logic                                             res_credit_return,
-    output logic                                             exit_valid,
-    output ery_pkg::token_exit_t                             exit_o,
+    output logic                                             release_valid,
+    output ery_pkg::token_exit_t                             release_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
     output ery_pkg::lane_events_t                            events_o
 );
@@ -100,8 +100,8 @@ module ery_lane #(
       .m_res_tready     (m_res_tready),
       .m_res_tdata      (m_res_tdata),
       .res_credit_return(res_credit_return),
-      .exit_valid       (exit_valid),
-      .exit_o           (exit_o),
+      .release_valid    (release_valid),
+      .release_o        (release_o),
       .live_mask_o      (live_mask_o),
       .events_o         (events_o)
   );

@@ -12,8 +12,8 @@ module ery_merge #(
     input  logic                                             m_res_tready,
     output result_t                                          m_res_tdata,
     output logic                                             res_credit_return,
-    output logic                                             exit_valid,
-    output ery_pkg::token_exit_t                             exit_o,
+    output logic                                             release_valid,
+    output ery_pkg::token_exit_t                             release_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
     output ery_pkg::lane_events_t                            events_o
 );
@@ -22,10 +22,12 @@ module ery_merge #(
   localparam int unsigned FLOW_W = ery_pkg::FLOW_W;
   localparam int unsigned TAG_W = ery_pkg::TAG_W;
   localparam int unsigned STAMP_W = ery_pkg::STAMP_W;
+  localparam int unsigned CPL_TAG_W = ery_pkg::CPL_TAG_W;
   localparam int unsigned MAX_TREES_C = ery_pkg::MAX_TREES_C;
   localparam int unsigned CREDITS = ery_pkg::result_credits(CFG);
   localparam int unsigned QUEUE_DEPTH = CREDITS - 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned AHEAD_W = $clog2(CREDITS + 1);
 
   if (TREES < 1 || TREES > MAX_TREES_C || CREDITS < 2) begin : g_bad_config
     $error(
@@ -38,7 +40,7 @@ module ery_merge #(
   logic                                      is_key;
   logic                                      is_token;
   logic                                      map_write;
-  logic                                      token_exits;
+  logic                                      barrier;
   logic                                      unused_fields;
   logic                  [  MAX_TREES_C-1:0] live_mask_q;
 
@@ -83,14 +85,21 @@ module ery_merge #(
   result_t                                   queue_data;
   logic                  [QUEUE_COUNT_W-1:0] queue_count;
 
+  logic                  [      AHEAD_W-1:0] ahead_q;
+  logic                  [      AHEAD_W-1:0] ahead_now;
+  logic                                      barrier_open_q;
+  logic                  [      AHEAD_W-1:0] barrier_wait_q;
+  logic                                      barrier_last;
+  ery_pkg::token_op_e                        barrier_op_q;
+  logic                  [    CPL_TAG_W-1:0] barrier_tag_q;
+
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
   assign key_slot = ery_pkg::slot_key(slot_i);
   assign is_key = (slot_i.kind == ery_pkg::SLOT_KEY);
   assign is_token = (slot_i.kind == ery_pkg::SLOT_TOKEN);
   assign map_write = is_token && (token.op == ery_pkg::TOK_MAP_WR);
-  assign token_exits = is_token && (token.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_READ,
-                                                     ery_pkg::TOK_FLUSH});
+  assign barrier = is_token && (token.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
 
   // key lengths serve the statistics unit and token targets the tree stages
   assign unused_fields = ^{key_slot.key, key_slot.length, token.tree, token.level, token.row,
@@ -253,22 +262,49 @@ module ery_merge #(
   assign m_res_tdata = head_q;
   assign res_credit_return = head_valid_q && m_res_tready;
 
-  // token exits
+  // fence and flush release
+  // ahead_q counts the keys that have passed the merger input and whose results are not yet
+  // accepted, in the merger stages and the result buffer. A barrier takes that count, less an
+  // acceptance in its own cycle, and is released once as many results have been accepted.
+  assign ahead_now = ahead_q - AHEAD_W'(res_credit_return);
+  assign barrier_last = barrier_open_q && res_credit_return && (barrier_wait_q == AHEAD_W'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exit_valid <= 1'b0;
+      ahead_q <= '0;
     end else begin
-      exit_valid <= token_exits;
+      ahead_q <= ahead_now + AHEAD_W'(is_key);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_open_q <= 1'b0;
+      barrier_wait_q <= '0;
+      release_valid  <= 1'b0;
+    end else begin
+      release_valid <= (barrier && ahead_now == '0) || barrier_last;
+      if (barrier) begin
+        barrier_open_q <= (ahead_now != '0);
+        barrier_wait_q <= ahead_now;
+      end else if (barrier_open_q && res_credit_return) begin
+        barrier_open_q <= !barrier_last;
+        barrier_wait_q <= barrier_wait_q - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (token_exits) begin
-      exit_o.op <= token.op;
-      exit_o.cpl_tag <= token.cpl_tag;
-      exit_o.data <= token.data;
+    if (barrier) begin
+      barrier_op_q  <= token.op;
+      barrier_tag_q <= token.cpl_tag;
     end
   end
+
+  // the completion writer takes only the op and tag of a release
+  assign release_o.op = barrier_op_q;
+  assign release_o.cpl_tag = barrier_tag_q;
+  assign release_o.data = '0;
 
 `ifndef SYNTHESIS
   result_buffer_never_overflows :
@@ -284,9 +320,21 @@ module ery_merge #(
       m_res_tdata
   ));
 
-  exit_only_for_fence_read_flush :
+  release_only_for_fence_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exit_valid |-> exit_o.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_READ, ery_pkg::TOK_FLUSH});
+      release_valid |-> release_o.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
+
+  one_barrier_open :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier |-> !barrier_open_q && !release_valid);
+
+  ahead_matches_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(ahead_q) == 32'(gather_key_q) + 32'(class_key_q) + 32'(format_valid_q)
+          + 32'(queue_count) + 32'(head_valid_q));
+
+  barrier_waits_within_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      barrier_open_q |-> barrier_wait_q != '0 && barrier_wait_q <= ahead_q);
 
   tree_results_only_for_keys :
   assert property (@(posedge clk) disable iff (!rst_n) (|tree_hit || |tree_ecc) |-> is_key);

@@ -108,6 +108,8 @@ module ery_pce_top #(
   logic                                             cpl_written;
   logic                                             cmd_rejected;
 
+  logic                                             barrier_done;
+
   logic                                             tok_push;
   ery_pkg::token_t                                  tok_token;
   logic                                             tok_space;
@@ -117,8 +119,8 @@ module ery_pce_top #(
   logic                  [               LANES-1:0] init_done;
   logic                                             all_init_done;
   logic                  [               LANES-1:0] lane_tok_space;
-  logic                  [               LANES-1:0] exit_valid;
-  ery_pkg::token_exit_t  [               LANES-1:0] exit_token;
+  logic                  [               LANES-1:0] release_valid;
+  ery_pkg::token_exit_t  [               LANES-1:0] release_token;
   logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask           [LANES];
 
   logic                  [               LANES-1:0] key_tvalid;
@@ -139,7 +141,6 @@ module ery_pce_top #(
   logic                                             m_axi_awvalid_held;
   logic                                             m_axi_wvalid_held;
   logic                                             m_axi_bready_held;
-  logic                                             unused_exit;
   logic                                             unused_status;
 
   // reset
@@ -247,6 +248,7 @@ module ery_pce_top #(
       .cmd_data     (cmd_data),
       .cmd_index    (cmd_index),
       .cmd_bus_error(cmd_bus_error),
+      .barrier_done (barrier_done),
       .tok_push     (tok_push),
       .tok_token    (tok_token),
       .tok_space    (tok_space),
@@ -259,41 +261,47 @@ module ery_pce_top #(
   );
 
   // completions
+  // no flush completes yet, because the flow counters that a flush reads are not built
   ery_cmd_cpl #(
       .CFG(CFG)
   ) u_cmd_cpl (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .reg_cfg        (reg_cfg),
-      .cpl_valid      (cpl_valid),
-      .cpl_ready      (cpl_ready),
-      .cpl_data       (cpl_data),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid_held),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid_held),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready_held),
-      .cpl_credit     (cpl_credit),
-      .cpl_accepted   (cpl_accepted),
-      .cpl_tail       (cpl_tail),
-      .cpl_written    (cpl_written),
-      .cmd_rejected   (cmd_rejected),
-      .cpl_write_error(cpl_write_error),
-      .idle           (cpl_idle)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .reg_cfg          (reg_cfg),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_data         (cpl_data),
+      .release_valid    (release_valid),
+      .release_i        (release_token),
+      .flush_done_valid (1'b0),
+      .flush_done_counts('0),
+      .barrier_done     (barrier_done),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid_held),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid_held),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready_held),
+      .cpl_credit       (cpl_credit),
+      .cpl_accepted     (cpl_accepted),
+      .cpl_tail         (cpl_tail),
+      .cpl_written      (cpl_written),
+      .cmd_rejected     (cmd_rejected),
+      .cpl_write_error  (cpl_write_error),
+      .idle             (cpl_idle)
   );
 
   // token fifo pair
@@ -364,8 +372,8 @@ module ery_pce_top #(
         .m_res_tready     (res_tready[lane]),
         .m_res_tdata      (res_tdata[lane]),
         .res_credit_return(res_credit_return),
-        .exit_valid       (exit_valid[lane]),
-        .exit_o           (exit_token[lane]),
+        .release_valid    (release_valid[lane]),
+        .release_o        (release_token[lane]),
         .live_mask_o      (live_mask[lane]),
         .events_o         (lane_events[lane])
     );
@@ -375,26 +383,23 @@ module ery_pce_top #(
   // every valid and ready leaving the block is gated with the reset level, so that no port
   // handshakes while reset is held, even before the first clock edge has cleared the flops
   assign s_axil_awready = s_axil_awready_held && rst_n_sync;
-  assign s_axil_wready = s_axil_wready_held && rst_n_sync;
-  assign s_axil_bvalid = s_axil_bvalid_held && rst_n_sync;
+  assign s_axil_wready  = s_axil_wready_held && rst_n_sync;
+  assign s_axil_bvalid  = s_axil_bvalid_held && rst_n_sync;
   assign s_axil_arready = s_axil_arready_held && rst_n_sync;
-  assign s_axil_rvalid = s_axil_rvalid_held && rst_n_sync;
-  assign m_axi_arvalid = m_axi_arvalid_held && rst_n_sync;
-  assign m_axi_rready = m_axi_rready_held && rst_n_sync;
-  assign m_axi_awvalid = m_axi_awvalid_held && rst_n_sync;
-  assign m_axi_wvalid = m_axi_wvalid_held && rst_n_sync;
-  assign m_axi_bready = m_axi_bready_held && rst_n_sync;
-  assign s0_key_tready = key_tready_held[0] && rst_n_sync;
-  assign s1_key_tready = key_tready_held[1] && rst_n_sync;
-  assign m0_res_tvalid = res_tvalid_held[0] && rst_n_sync;
-  assign m1_res_tvalid = res_tvalid_held[1] && rst_n_sync;
-
-  // the parser rejects fence, read and flush commands in this build, so no token exits yet
-  assign unused_exit = ^{exit_valid, exit_token};
+  assign s_axil_rvalid  = s_axil_rvalid_held && rst_n_sync;
+  assign m_axi_arvalid  = m_axi_arvalid_held && rst_n_sync;
+  assign m_axi_rready   = m_axi_rready_held && rst_n_sync;
+  assign m_axi_awvalid  = m_axi_awvalid_held && rst_n_sync;
+  assign m_axi_wvalid   = m_axi_wvalid_held && rst_n_sync;
+  assign m_axi_bready   = m_axi_bready_held && rst_n_sync;
+  assign s0_key_tready  = key_tready_held[0] && rst_n_sync;
+  assign s1_key_tready  = key_tready_held[1] && rst_n_sync;
+  assign m0_res_tvalid  = res_tvalid_held[0] && rst_n_sync;
+  assign m1_res_tvalid  = res_tvalid_held[1] && rst_n_sync;
 
   // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
   // completion write error has no status field yet
-  assign unused_status = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
+  assign unused_status  = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
 
 `ifndef SYNTHESIS
   tokens_enter_both_lanes :
