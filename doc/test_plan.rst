@@ -190,12 +190,14 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        in at least eight cycles of it and in every cycle of each later reset, the cycle in which
        ``rst_n`` falls included
      - resets of 1 and 6 cycles with commands outstanding, a register read posted and a key in every
-       cycle, then a reload
+       cycle of both lanes, then a reload
      - reset rule of the interface specification, model
    * - ``top``
      - ``BackpressureTest``
-     - fixed latency after output stalls, admission resuming at once, tokens entering during a stall
-     - stalls of 1, 7 and 200 cycles under keys in every cycle, 12 writes during each 200-cycle stall
+     - fixed latency after output stalls, admission resuming at once, tokens entering during a stall,
+       in each lane
+     - stalls of 1, 7 and 200 cycles under keys in every cycle of both lanes, those of lane 1 three
+       cycles after those of lane 0, 12 writes during each 200-cycle stall
      - LAT, model
    * - ``top``
      - ``MidTrafficResetTest``

@@ -847,9 +847,9 @@ class ResetHandshakeTest(EryTest):
         await env.ring.configure()
         builder, result = table1_build(env.cfg)
         rules = [entry[0] for entry in result.placed]
-        source = env.sources[0]
-        source.make_key = InRuleKeys(rules)
-        source.saturate = True
+        for source in env.sources:
+            source.make_key = InRuleKeys(rules)
+            source.saturate = True
         for cycles in (1, 6):
             env.submit(result.commands)
             env.submit([slot_write(env.cfg.spare, row % env.cfg.leaf_rows, 0, Rule(row, Key(), Lengths()))
@@ -874,9 +874,11 @@ class ResetHandshakeTest(EryTest):
 
 @pyuvm.test()
 class BackpressureTest(EryTest):
-    """Output stalls of 1, 7 and 200 cycles under saturated keys; tokens move during a stall."""
+    """Output stalls of 1, 7 and 200 cycles under saturated keys in both lanes, those of lane 1 a few
+    cycles after those of lane 0; tokens move during a stall."""
 
     budget = 60_000
+    lane_offset = 3
 
     async def scenario(self, env):
         await env.ring.configure()
@@ -884,38 +886,44 @@ class BackpressureTest(EryTest):
         await env.load(result.commands)
         lat = env.latency
 
-        source = env.sources[0]
-        source.make_key = RuleKeys(placed, hit_ratio=0.7)
-        source.saturate = True
-        pattern = ReadyPattern(env.seed)
-        env.monitors[0].pattern = pattern
+        patterns = []
+        for source, monitor in zip(env.sources, env.monitors):
+            source.make_key = RuleKeys(placed, hit_ratio=0.7)
+            source.saturate = True
+            patterns.append(ReadyPattern(env.seed))
+            monitor.pattern = patterns[-1]
         await env.bench.wait(3 * lat)
 
         stalls = []
         for length in (1, 7, 200, 1, 7, 200, 7, 1):
             start = env.bench.cycle + 5
-            pattern.stall(start, length)
+            for lane, pattern in enumerate(patterns):
+                pattern.stall(start + lane * self.lane_offset, length)
             stalls.append((start, length))
             env.analysis.write(("stall", length))
             if length == 200:
-                tokens_before = await env.read_counter(0, "tokens")
+                tokens_before = await lane_tokens(env)
                 spare = env.cfg.spare
                 env.submit([slot_write(spare, row, 0, Rule(row + 1, Key(), Lengths())) for row in range(12)])
                 await env.bench.wait_until(lambda: env.bench.cycle >= start + length - 8, 400, "stall end")
-                tokens_during = await env.read_counter(0, "tokens") - tokens_before
-                env.bench.check(tokens_during >= 12,
-                                f"{tokens_during} tokens admitted during a 200-cycle output stall, 12 were queued")
+                tokens_after = await lane_tokens(env)
+                for lane, (before, after) in enumerate(zip(tokens_before, tokens_after)):
+                    env.bench.check(after - before >= 12,
+                                    f"lane {lane}: {after - before} tokens admitted during a 200-cycle output "
+                                    f"stall, 12 were queued")
             await env.bench.wait(start + length + 4 * lat - env.bench.cycle)
 
         await env.drain()
-        board = env.scoreboards[0]
-        for start, length in stalls:
-            after = [c for c in source.accept_cycles if start + length <= c < start + length + lat]
-            env.bench.check(len(after) > lat // 2,
-                            f"only {len(after)} keys admitted in the {lat} cycles after a {length}-cycle stall")
-        self.logger.info("latency checked on %d keys, %d keys saw a stall in flight",
-                         board.latencies.checked, board.latencies.stalled)
-        env.bench.check(board.latencies.stalled > 0, "no key saw a stall in flight")
+        for source, board in zip(env.sources, env.scoreboards):
+            for start, length in stalls:
+                end = start + source.lane * self.lane_offset + length
+                after = [c for c in source.accept_cycles if end <= c < end + lat]
+                env.bench.check(len(after) > lat // 2,
+                                f"lane {source.lane}: only {len(after)} keys admitted in the {lat} cycles after "
+                                f"a {length}-cycle stall")
+            self.logger.info("lane %d: latency checked on %d keys, %d keys saw a stall in flight", source.lane,
+                             board.latencies.checked, board.latencies.stalled)
+            env.bench.check(board.latencies.stalled > 0, f"no key of lane {source.lane} saw a stall in flight")
         await env.check_final_stamp()
 
 
