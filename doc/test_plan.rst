@@ -330,6 +330,38 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - writes with chosen positions and injection enabled
      - SECDED encoder of the model
    * - ``cmd_parse``
+     - ``batches_commit_and_roll_back``
+     - commit and rollback of the largest batch, of one token too long, of the largest batch closed by a
+       NOP and by a FENCE, of batches failing in the middle and in their last command, chained NOP,
+       FENCE, FLUSH and READ, MAP_WR in batches and an undefined opcode in a batch, at least six
+       rollbacks
+     - directed streams with FIFO space and completion ready at 100 % and 60 %
+     - model
+   * - ``cmd_parse``
+     - ``batch_bus_errors``
+     - batches cut by fetch errors
+     - 40 random batches of 1 to 18 commands, 8 % of the entries fetched with an error response
+     - model
+   * - ``cmd_parse``
+     - ``map_fence_flush_validation``
+     - tree-map masks at and above ``trees``, reserved bits of MAP_WR, FENCE and FLUSH in every word,
+       flush flows at and above ``flows``, fences back to back
+     - directed commands, the fence release signal 1 to 30 cycles after each fence completion
+     - model
+   * - ``cmd_parse``
+     - ``fence_holds_the_next``
+     - the writes between two fences pushed and completed, the second FENCE and everything behind it
+       held until the first is released
+     - FENCE, 6 writes, FENCE, 6 writes with the release 300 cycles late, then 30 batches ended by
+       fences under 60 % backpressure
+     - model
+   * - ``cmd_parse``
+     - ``random_batches``
+     - nothing lost, duplicated or reordered in random batch streams
+     - 800 commands, 70 % chained, with fences, tree-map writes, NOPs and flushes, 5 % bit flips, runs
+       of the largest batch length, random backpressure and fence release delays
+     - model
+   * - ``cmd_parse``
      - ``stalls_on_tokens_and_completions``
      - nothing lost, duplicated or reordered through long stalls
      - FIFO space or completion ready in 5 % or 10 % of cycles
