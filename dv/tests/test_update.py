@@ -199,25 +199,30 @@ class BatchTooLongTest(UpdateTest):
                     f"the model took {env.host.tokens - tokens} tokens, the plan has {3 * largest}")
         await bench.wait(4 * env.latency)
 
-        # the same refusal parsed while a fence waits on both outputs
-        length = 300
+        # the same refusal parsed while a fence waits on both outputs, with NOPs behind it so that the
+        # commands from the fence on ask for more entries than the completion buffer holds
+        length = 600
         stall_start = bench.cycle + 2
         stall_outputs(env, LANES, stall_start, length)
         await bench.wait(env.latency + 8)
         first = len(env.ring.history)
+        held = env.cfg.cpl_entries
+        filler = held + 8 - len(too_long) - 2
         cases = [
             ([fence()], [OK]),
             (chain(table.rewrites(largest + 1, rng, draft=True)), too_long),
             (table.rewrites(1, rng), [OK]),
-            ([nop()], [OK]),
+            ([nop() for _ in range(filler)], [OK] * filler),
         ]
+        fence_entry = (env.ring.tail + len(env.ring.pending)) % env.ring.cmd_size
         for commands, _ in cases:
             env.submit(commands)
         await bench.wait_until(lambda: bench.cycle >= stall_start + length - 20, length, "stall end")
         head = await env.regs.read(regmap.CMD_HEAD)
-        bench.check(head == env.ring.tail,
-                    f"CMD_HEAD {head} near the end of the stall, the ring tail is {env.ring.tail}: "
-                    f"commands behind the open fence were not taken")
+        taken = (head - fence_entry) % env.ring.cmd_size
+        bench.check(taken == held,
+                    f"CMD_HEAD {head} near the end of the stall: {taken} commands from the open fence on were "
+                    f"taken, and the completion buffer holds {held}")
         early = [c.cmd_id for c in env.ring.history[first:] if c.written >= 0]
         bench.check(not early, f"completions of commands {early} written while the fence waits on the outputs")
         await env.wait_commands()
