@@ -187,6 +187,8 @@ class BatchTooLongTest(UpdateTest):
         cases = [
             (chain(table.rewrites(largest, rng)), [OK] * largest),
             (chain(table.rewrites(largest, rng) + [nop()]), [OK] * (largest + 1)),
+            (chain(table.rewrites(1, rng) + [nop()]), [OK] * 2),
+            (chain(table.rewrites(1, rng) + [fence()]), [OK] * 2),
             (chain(table.rewrites(largest + 1, rng, draft=True)), too_long),
             (chain(table.rewrites(largest, rng, draft=True) + [fence()]), too_long),
             ([nop()], [OK]),
@@ -195,8 +197,8 @@ class BatchTooLongTest(UpdateTest):
         tokens = env.host.tokens
         for case in cases:
             await self.run_batches(env, [case])
-        bench.check(env.host.tokens == tokens + 3 * largest,
-                    f"the model took {env.host.tokens - tokens} tokens, the plan has {3 * largest}")
+        bench.check(env.host.tokens == tokens + 3 * largest + 3,
+                    f"the model took {env.host.tokens - tokens} tokens, the plan has {3 * largest + 3}")
         await bench.wait(4 * env.latency)
 
         # the same refusal parsed while a fence waits on both outputs, with NOPs behind it so that the
@@ -589,7 +591,8 @@ class FenceAlignmentTest(UpdateTest):
 @pyuvm.test()
 class MoveDoubleHitTest(UpdateTest):
     """A megaflow moved between live trees by an insert and a delete in both lanes, a second flow index
-    on its keys, a copy in the spare, and the move back as one batch."""
+    on its keys, a copy in the spare made live and dead again by tree-map writes, and the move back as
+    one batch."""
 
     budget = 30_000
 
@@ -600,6 +603,7 @@ class MoveDoubleHitTest(UpdateTest):
         home = table.trees[0]
         port, flow = table.held[(home, 0)]
         spare = env.cfg.spare
+        live = env.cfg.reset_live_mask
         other = env.cfg.flows - 1
         away = (table.trees[1], table.free(table.trees[1]))
         third = (table.trees[2], table.free(table.trees[2]))
@@ -613,6 +617,8 @@ class MoveDoubleHitTest(UpdateTest):
             ([slot_write(home, 0, 0, port_rule(port, other))], conflict, (0,)),
             ([slot_write(home, 0, 0)], hit, None),
             ([node_write(spare, 0, 0, LEAF_ROOT), slot_write(spare, 0, 0, port_rule(port, other))], hit, (1,)),
+            ([map_write(live | 1 << spare)], conflict, None),
+            ([map_write(live)], hit, None),
             ([slot_write(third[0], 0, third[1], port_rule(port, other))], conflict, None),
             ([slot_write(third[0], 0, third[1])], hit, None),
             (chain([slot_write(home, 0, 0, port_rule(port, flow)), slot_write(away[0], 0, away[1])]), hit, None),
@@ -636,6 +642,11 @@ class MoveDoubleHitTest(UpdateTest):
             ends.append(env.host.tokens)
             answers[env.host.tokens] = after
             await bench.wait(200)
+            if commands[0].opcode == Opcode.MAP_WR:
+                for lane, register in zip(LANES, (regmap.LIVE_MASK0, regmap.LIVE_MASK1)):
+                    mask = await env.regs.read(register)
+                    bench.check(mask == commands[0].live_mask(),
+                                f"LIVE_MASK{lane} reads {mask:#05x}, the tree-map write set {commands[0].live_mask():#05x}")
         await bench.wait(2 * env.latency)
 
         for board in env.scoreboards:
@@ -699,8 +710,8 @@ class RebuildSwapTest(UpdateTest):
                 await bench.wait_until(lambda: board.last_stamp >= swap, 2000, f"a lane {board.lane} key behind the swap")
             await bench.wait(2 * env.latency)
 
-            for lane in LANES:
-                mask = await env.regs.read(regmap.LIVE_MASK0 if lane == 0 else regmap.LIVE_MASK1)
+            for lane, register in zip(LANES, (regmap.LIVE_MASK0, regmap.LIVE_MASK1)):
+                mask = await env.regs.read(register)
                 bench.check(mask == builder.live_mask,
                             f"LIVE_MASK{lane} reads {mask:#05x} after the swap, expected {builder.live_mask:#05x}")
                 board = env.scoreboards[lane]
