@@ -115,10 +115,7 @@ def log_handshakes(env):
 
 def stall_outputs(env, lanes, start, length):
     for lane in lanes:
-        monitor = env.monitors[lane]
-        if not isinstance(monitor.pattern, ReadyPattern):
-            monitor.pattern = ReadyPattern(env.seed + lane)
-        monitor.pattern.stall(start, length)
+        env.monitors[lane].pattern.stall(start, length)
         env.analysis.write(("stall", length))
 
 
@@ -166,7 +163,8 @@ class UpdateTest(EryTest):
 @pyuvm.test()
 class BatchTooLongTest(UpdateTest):
     """Batches of exactly the largest size pass, one token more is refused with no token in either lane,
-    alone and behind a fence that waits on stalled outputs."""
+    alone and behind a fence that waits on stalled outputs while the commands behind it fill the
+    completion buffer."""
 
     budget = 30_000
 
