@@ -525,6 +525,7 @@ class FenceStallTest(UpdateTest):
                 bench.check(not early, f"lane {board.lane} keys (accepted cycle, stamp) {early[:4]} were accepted "
                                        f"after the completion of the fence at token {position} was written "
                                        f"in cycle {completion}")
+
             # the batch that the second fence closes commits only once the first has completed
             if second:
                 bench.check(len(fences) == 2 and fences[1].written > completion,
