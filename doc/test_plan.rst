@@ -4,8 +4,9 @@ Test plan
 The block is verified in simulation at two levels with cocotb and pyuvm. The top-level testbench drives
 ``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
 register master, and a host memory that holds the rings, answers the command fetches after a set
-latency and checks every AXI4 burst. Unit testbenches drive the command parser and the leaf stage
-directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
+latency and checks every AXI4 burst. The host driver writes commands while the ring has room, reads
+``CMD_HEAD`` when the ring is full and reuses only the entries it has passed. Unit testbenches drive the
+command parser, the leaf stage and the RAM wrappers directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
 written from the interface specification. The tree builder in ``dv/builder``
 turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule
 sets and keys inside, beside and outside their rules.
@@ -73,7 +74,7 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
 Existing tests
 --------------
 
-The unit testbench of the parser plays the token FIFO and the completion writer. The unit testbench of
+The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The unit testbench of
 the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
 
 .. list-table::

@@ -92,6 +92,8 @@ class RingDriver(Agent):
         self.cpl_write_index = 0
         self.doorbell_access = None
         self.head_access = None
+        self.cmd_head = 0
+        self.cmd_head_access = None
         self.consumed_since_head = 0
         self.completed = 0
         self.written = 0
@@ -183,8 +185,27 @@ class RingDriver(Agent):
         self._ring_doorbell()
         self._update_cpl_head()
 
+    # the host may reuse an entry once CMD_HEAD has passed it, so CMD_HEAD is read whenever the ring is full
+    def _ring_room(self):
+        return self.cmd_size - 1 - (self.tail - self.cmd_head) % self.cmd_size
+
+    def _read_cmd_head(self):
+        access = self.cmd_head_access
+        if access is not None:
+            if not access.done.is_set():
+                return
+            self.cmd_head_access = None
+            head = access.data & regmap.INDEX_MASK
+            if (head - self.cmd_head) % self.cmd_size > (self.tail - self.cmd_head) % self.cmd_size:
+                self.fail(f"CMD_HEAD reads {head:#x}, outside the entries from {self.cmd_head:#x} to the tail "
+                          f"{self.tail:#x}")
+            self.cmd_head = head
+        if self.pending and not self._ring_room():
+            self.cmd_head_access = self.regs.post(RegAccess(False, regmap.CMD_HEAD))
+
     def _write_commands(self):
-        while self.pending and len(self.inflight) < self.cmd_size - 1:
+        self._read_cmd_head()
+        while self.pending and self._ring_room():
             entry = self.pending.popleft()
             entry.index = self.tail
             addr = self.cmd_base + self.tail * CMD_BYTES
