@@ -245,10 +245,11 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model, conflict at the final stamp
    * - ``update``, ``top_full``
      - ``BatchTooLongTest``
-     - OK for a batch of exactly the largest size and for one closed by a NOP, BATCH_TOO_LONG for the
-       token past it (a write or a closing FENCE) and BATCH_ABORTED for the rest, no token of a refused
-       batch in either lane, commands behind a waiting fence fetched but not completed, and the fence
-       completion only after the stall
+     - OK for a batch of exactly the largest size, for one closed by a NOP and for one-token batches
+       closed by a NOP or a FENCE, BATCH_TOO_LONG for the token past it (a write or a closing FENCE) and
+       BATCH_ABORTED for the rest, no token of a refused batch in either lane, the commands taken from an
+       open fence on stopping at the completion buffer size (``CMD_HEAD``), and the fence completion
+       only after the stall
      - flow rewrites of exact-port rules on leaf row 0 of every live tree, keys on those ports in every
        cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 300
        cycles
@@ -286,8 +287,10 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``update``
      - ``MoveDoubleHitTest``
      - one flow index at every stamp of a move between live trees, conflict while a second index sits
-       in the old slot or a third tree, a copy in the spare ignored, no stamp inside the move back done
-       as one batch, keys at the end of every step in both lanes
+       in the old slot or a third tree, a copy in the spare ignored, conflict from the exact stamp of the
+       tree-map write that makes the spare live and none after the one that takes it out again,
+       LIVE_MASK0 and LIVE_MASK1 after each, no stamp inside the move back done as one batch, keys at the
+       end of every step in both lanes
      - an exact-port rule moved in single tokens 200 cycles apart, keys on its port in every cycle of
        both lanes, each output stalled for 100 cycles once
      - model, and the answer of each step by stamp
