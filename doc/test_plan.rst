@@ -205,8 +205,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - reset in mid-traffic with keys in flight in both lanes, a register access, doorbell and a key
        on each key input in the first cycle after the release, no key of either lane or fetch before
        ``init_done``, registers back at their reset values
-     - 400 writes submitted and keys in every cycle of both lanes, reset for 12 cycles, STATUS polled
-       after the release
+     - 400 writes and a FENCE submitted, keys in every cycle of both lanes and lane 1's output stalled,
+       reset for 12 cycles with the fence open, STATUS polled after the release, then the ten-rule
+       example and a FENCE that must complete
      - register map of the model, model
    * - ``top``
      - ``SaturatedUpdatesTest``

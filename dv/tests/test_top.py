@@ -945,11 +945,17 @@ class MidTrafficResetTest(EryTest):
         for source in env.sources:
             source.make_key = RuleKeys(rules, hit_ratio=0.8)
             source.saturate = True
+        # a fence behind the first writes waits on lane 1's stalled output when the reset comes
         spare = env.cfg.spare
-        env.submit([slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
-                    for row in range(400)])
+        writes = [slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
+                  for row in range(400)]
+        env.submit(writes[:40] + [fence()] + writes[40:])
+        stall = ReadyPattern(env.seed)
+        stall.stall(bench.cycle + 50, 500)
+        env.monitors[1].pattern = stall
         await bench.wait(300)
         env.bench.check(env.ring.outstanding > 0, "commands had all completed before the reset")
+        env.bench.check(not env.fences.positions, "the fence completed before the reset")
         for board in env.scoreboards:
             env.bench.check(board.outstanding > 0, f"lane {board.lane} had no key in flight at the reset")
         env.analysis.write(("reset", "traffic"))
@@ -965,7 +971,7 @@ class MidTrafficResetTest(EryTest):
             env.bench.check(source.offered, f"no key offered on lane {source.lane} in the first cycle after reset")
         first = ring_writes[0]
         env.ring.enabled = True
-        env.submit(result.commands)
+        env.submit(result.commands + [fence()])
         for phase in ("first_cycle_reg", "first_cycle_cmd", "first_cycle_key"):
             env.analysis.write(("reset", phase))
 
@@ -1006,6 +1012,9 @@ class MidTrafficResetTest(EryTest):
         await env.drain()
         got = await env.regs.read(regmap.TOKEN_SHARE)
         env.bench.check(got == 8, f"TOKEN_SHARE {got} after reset")
+        env.bench.check(env.fences.positions == [len(result.commands)],
+                        f"fences completed since the reset at tokens {env.fences.positions}, "
+                        f"expected one at token {len(result.commands)}")
         await env.check_final_stamp()
 
 
