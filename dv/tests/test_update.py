@@ -172,7 +172,7 @@ class BatchTooLongTest(UpdateTest):
         bench = env.bench
         rng = random.Random(env.seed)
 
-        # the ring driver frees an entry at its completion, so a ring of 64 cannot hold a full-size batch
+        # a ring larger than the commands from the open fence on, so that CMD_HEAD counts them unambiguously
         env.ring.cmd_log2 = 8
         await env.ring.configure()
         env.ring.strict_status = False
