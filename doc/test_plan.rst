@@ -207,7 +207,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        ``init_done``, registers back at their reset values
      - 400 writes and a FENCE submitted, keys in every cycle of both lanes and lane 1's output stalled,
        reset for 12 cycles with the fence open, STATUS polled after the release, then the ten-rule
-       example and a FENCE that must complete
+       example, and a NOP and a FENCE once ``init_done`` is read
      - register map of the model, model
    * - ``top``
      - ``SaturatedUpdatesTest``
@@ -584,9 +584,13 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
    * - ``top.reset.phase``
      - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
+   * - ``top.fence.outputs``
+     - stalled when an output of either lane was stalled between the fence's submission and its
+       completion write, free otherwise
+     - every fence completion
 
-The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
-each of them with the reason.
+The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no
+bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
 
 Mutation testing
 ----------------

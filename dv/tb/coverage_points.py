@@ -47,6 +47,11 @@ def sample_reset(phase):
     pass
 
 
+@CoverPoint("top.fence.outputs", xf=lambda outputs: outputs, bins=["stalled", "free"])
+def sample_fence(outputs):
+    pass
+
+
 def report(log, filename=None):
     coverage_db.report_coverage(log, bins=False)
     if filename:

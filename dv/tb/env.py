@@ -39,6 +39,8 @@ class CoverageCollector(uvm_subscriber):
             coverage_points.sample_stall(payload)
         elif kind == "reset":
             coverage_points.sample_reset(payload)
+        elif kind == "fence":
+            coverage_points.sample_fence(payload)
 
 
 class EryEnv(uvm_env):
@@ -84,6 +86,8 @@ class EryEnv(uvm_env):
     def on_written(self, command):
         if command.fence:
             self.fences.fence_written(command.position, command.issued, command.written)
+            stalled = any(monitor.stalled_between(command.submitted, command.written) for monitor in self.monitors)
+            self.analysis.write(("fence", "stalled" if stalled else "free"))
 
     def on_complete(self, command):
         if command.fence:

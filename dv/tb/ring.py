@@ -29,6 +29,7 @@ class Expected:
     completion: object
     seq: int
     position: object = None
+    submitted: int = -1
     issued: int = -1
     written: int = -1
     completed: int = -1
@@ -158,7 +159,7 @@ class RingDriver(Agent):
         self.seq += 1
         self.pending.append(entry)
         for completion, position in zip(completions, positions):
-            expected = Expected(completion, entry.seq, position)
+            expected = Expected(completion, entry.seq, position, self.bench.cycle)
             self.expected.append(expected)
             self.history.append(expected)
         return entry

@@ -971,7 +971,7 @@ class MidTrafficResetTest(EryTest):
             env.bench.check(source.offered, f"no key offered on lane {source.lane} in the first cycle after reset")
         first = ring_writes[0]
         env.ring.enabled = True
-        env.submit(result.commands + [fence()])
+        env.submit(result.commands)
         for phase in ("first_cycle_reg", "first_cycle_cmd", "first_cycle_key"):
             env.analysis.write(("reset", phase))
 
@@ -986,7 +986,7 @@ class MidTrafficResetTest(EryTest):
             env.bench.check(bench.cycle - release < env.cfg.init_rows + 256, "init_done never set")
         init_seen = bench.cycle
         after_init = env.regs.post(RegAccess(False, regmap.ID))
-        env.submit([nop()])
+        env.submit([nop(), fence()])
         await after_init.done.wait()
         identity = regmap.reset_values(env.cfg)[regmap.ID]
         env.bench.check(after_init.data == identity, f"ID read {after_init.data:#x} after init")
