@@ -252,8 +252,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        open fence on stopping at the completion buffer size (``CMD_HEAD``), and the fence completion
        only after the stall
      - flow rewrites of exact-port rules on leaf row 0 of every live tree, keys on those ports in every
-       cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 300
-       cycles
+       cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 600
+       cycles, with NOPs behind it so that the commands from the FENCE on are 8 more than the
+       completion buffer holds
      - model at each key's stamp, LANE_TOKENS of both lanes
    * - ``update``
      - ``LargestBatchesTest``
@@ -268,7 +269,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        unchecked, no token in either lane, CMD_ERRORS
      - six failing batches (BAD_ROW last, BAD_PREFIX then BAD_TREE in the middle, chained NOP, MAP_WR
        with a bit at ``trees``, chained FENCE, a largest batch and a BAD_ROW), each behind three single
-       writes and ahead of a good batch, lane 0 stalled for 200 cycles once
+       writes and ahead of a good batch, lane 0 stalled for 200 cycles once, then the longest failing
+       batch while lane 1 lags a full token FIFO behind lane 0, and a batch cut by a failed fetch, whose
+       later chained commands commit as a batch of their own
      - model
    * - ``update``
      - ``LeafSplitTest``
@@ -280,10 +283,11 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``update``
      - ``FenceStallTest``
      - fence completion written only after the stall, hits on the deleted flow held in every stalled
-       output from ahead of the fence, a second FENCE completing after the first
+       output from ahead of the fence, a second FENCE completing after the first, no token of the batch
+       that the second FENCE closes entering lane 1 before the first fence is released in lane 0
      - delete and FENCE with both outputs stalled for 300 cycles, then lane 0 only, lane 1 only, then
-       lane 0 with a write and a second FENCE behind the first, the flow index reused after each
-       completion
+       lane 0 with a batch of three writes closed by a second FENCE behind the first, the flow index
+       reused after each completion
      - model, fence rules
    * - ``update``
      - ``MoveDoubleHitTest``
@@ -298,10 +302,18 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``update``
      - ``RebuildSwapTest``
      - LIVE_MASK0 and LIVE_MASK1 after each swap, keys of the rebuilt tree's rules hitting their flow
-       before and after the swap in both lanes
+       before and after the swap in both lanes, no stamp inside the batched swap
      - an 80-rule ACL set, the fullest live tree rebuilt into the spare under keys in every cycle of both
-       lanes and swapped by MAP_WR, twice, the second time into the tree the first swap freed
+       lanes and swapped by MAP_WR, twice, the second time into the tree the first swap freed and as one
+       batch with the 15 writes before it
      - model, the builder's live mask
+   * - ``update``
+     - ``FenceAlignmentTest``
+     - every fence completing after the result of the lone key ahead of it in each lane, with the fence
+       leaving a lane in the cycles around that result's handshake, at least 8 keys per lane ahead of
+       their fence, the closest completion written within 8 cycles of their result
+     - 64 FENCEs, one key per lane 16 to 79 cycles after each, outputs ready in 70 % of cycles
+     - fence rules, model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
