@@ -309,9 +309,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model, the builder's live mask
    * - ``update``
      - ``FenceAlignmentTest``
-     - every fence completing after the result of the lone key ahead of it in each lane, with the fence
-       leaving a lane in the cycles around that result's handshake, at least 8 keys per lane ahead of
-       their fence, the closest completion written within 8 cycles of their result
+     - every fence completing only after the results ahead of it, with one key per lane placed so that
+       the fence leaves the lane around that key's result handshake and no key is behind it, at least 8
+       keys per lane ahead of their fence, the closest completion written within 8 cycles of the result
      - 64 FENCEs, one key per lane 16 to 79 cycles after each, outputs ready in 70 % of cycles
      - fence rules, model
    * - ``top_full``
