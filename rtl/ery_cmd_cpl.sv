@@ -109,6 +109,8 @@ module ery_cmd_cpl #(
   // credit
   logic                   [        INDEX_W-1:0] accept_ptr_q;
   logic                   [        INDEX_W-1:0] credit_q;
+  logic                   [        INDEX_W-1:0] ring_credit;
+  logic                   [        INDEX_W-1:0] buf_credit;
   logic                                         accepted_q;
   logic                                         accepted_qq;
 
@@ -247,10 +249,14 @@ module ery_cmd_cpl #(
     end
   end
 
-  // ring credit
-  // the credit counts ring slots not yet promised to a completion. It is registered, so an
-  // accepted completion leaves it two cycles later, and cpl_accepted is delayed to the same
-  // cycle so that the fetch never sees the credit before the matching pulse.
+  // ring and buffer credit
+  // the credit counts ring slots and buffer entries not yet promised to a completion, whichever
+  // is fewer. It is registered, so an accepted completion leaves it two cycles later, and
+  // cpl_accepted is delayed to the same cycle so that the fetch never sees the credit before the
+  // matching pulse.
+  assign ring_credit = ~(accept_ptr_q - reg_cfg.cpl_head) & ring_mask_q;
+  assign buf_credit  = INDEX_W'(BUF_FULL - buf_count_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_ptr_q <= '0;
@@ -261,7 +267,7 @@ module ery_cmd_cpl #(
       if (buf_push) begin
         accept_ptr_q <= (accept_ptr_q + 1'b1) & ring_mask_q;
       end
-      credit_q    <= ~(accept_ptr_q - reg_cfg.cpl_head) & ring_mask_q;
+      credit_q    <= (buf_credit < ring_credit) ? buf_credit : ring_credit;
       accepted_q  <= buf_push;
       accepted_qq <= accepted_q;
     end
@@ -459,6 +465,10 @@ module ery_cmd_cpl #(
 
   one_flush_count :
   assert property (@(posedge clk) disable iff (!rst_n) flush_done_valid |-> !flush_done_q);
+
+  // the fetch promises every command a buffer entry before it reads the command
+  buffer_promised :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !buf_full);
 
   held_not_issued :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !head_held);

@@ -77,6 +77,8 @@ module ery_cmd_fetch #(
   logic [BURST_W-1:0] burst_q;
   logic [BURST_W-1:0] buf_room_q;
   logic [BURST_W-1:0] credit_room_q;
+  logic [BURST_W-1:0] room;
+  logic [BURST_W-1:0] burst;
 
   logic [INDEX_W-1:0] tail_distance;
   logic [BURST_W-1:0] group_left;
@@ -152,8 +154,10 @@ module ery_cmd_fetch #(
     end
   end
 
-  assign issue = run_q && !req_valid_q
-      && (burst_q != '0) && (burst_q <= buf_room_q) && (burst_q <= credit_room_q);
+  // a burst is cut to the room left, so the last promised entries are fetched too
+  assign room  = (buf_room_q < credit_room_q) ? buf_room_q : credit_room_q;
+  assign burst = (burst_q < room) ? burst_q : room;
+  assign issue = run_q && !req_valid_q && (burst != '0);
 
   // reservation
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,10 +167,10 @@ module ery_cmd_fetch #(
       pending_q   <= '0;
     end else begin
       if (issue) begin
-        fetch_ptr_q <= (fetch_ptr_q + INDEX_W'(burst_q)) & ring_mask_q;
+        fetch_ptr_q <= (fetch_ptr_q + INDEX_W'(burst)) & ring_mask_q;
       end
-      reserved_q <= reserved_q + (issue ? BUF_COUNT_W'(burst_q) : '0) - BUF_COUNT_W'(out_pop);
-      pending_q  <= pending_q + (issue ? INDEX_W'(burst_q) : '0) - INDEX_W'(cpl_accepted);
+      reserved_q <= reserved_q + (issue ? BUF_COUNT_W'(burst) : '0) - BUF_COUNT_W'(out_pop);
+      pending_q  <= pending_q + (issue ? INDEX_W'(burst) : '0) - INDEX_W'(cpl_accepted);
     end
   end
 
@@ -179,7 +183,7 @@ module ery_cmd_fetch #(
       if (issue) begin
         req_valid_q <= 1'b1;
         req_ptr_q   <= fetch_ptr_q;
-        req_cmds_q  <= burst_q;
+        req_cmds_q  <= burst;
       end else if (ar_load) begin
         req_valid_q <= 1'b0;
       end
@@ -363,7 +367,7 @@ module ery_cmd_fetch #(
 
   credit_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue |-> (INDEX_W + 1)'(burst_q) + (INDEX_W + 1)'(pending_q)
+      issue |-> (INDEX_W + 1)'(burst) + (INDEX_W + 1)'(pending_q)
           <= (INDEX_W + 1)'(cpl_credit) + (INDEX_W + 1)'(cpl_accepted));
 
   out_never_overflows :
