@@ -240,7 +240,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``top``
      - ``StampWrapTest``
      - stamps past 65,536, LANE_TOKENS of both lanes rising by exactly the tokens issued while both
-       outputs are stalled, keys held in flight through the stall
+       outputs are stalled, keys held in flight through the stall, LIVE_MASK0 and LIVE_MASK1 after the
+       swap
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp

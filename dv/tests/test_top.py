@@ -1428,6 +1428,8 @@ class StampWrapTest(EryTest):
         bench.check(all(count == self.tokens for count in during) and total - start == self.tokens,
                     f"LANE_TOKENS rose by {during} during the stall, {self.tokens} tree-map writes were issued")
         bench.check(all(stuck), f"keys held in the lanes during the stall {stuck}")
+        masks = [await env.regs.read(regmap.LIVE_MASK0), await env.regs.read(regmap.LIVE_MASK1)]
+        bench.check(masks == [swapped, swapped], f"LIVE_MASK0 and LIVE_MASK1 read {masks}, expected {swapped:#x}")
 
         for gate in gates:
             gate.closed = False
