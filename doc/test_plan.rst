@@ -455,18 +455,18 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - review row 1
      - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
        saturated. Every key of both lanes is answered as the model answers at its stamp.
-     - overflow table, lane 1, batches
+     - overflow table
    * - ``ScrubDuringReadTest``
      - review row 4, runs m1 and m7
      - single-bit error planted in row R, then a write to R admitted while the scrub read of R is in
        flight. Read-back of R in both lanes gives the token's codeword, the error is logged once, and no
        later scrub changes R.
-     - scrubber, error log, read, lane 1
+     - scrubber, error log, read
    * - ``ScrubBeforeWriteTest``
      - review row 4, run m9
      - as above, with the write admitted after the scrub read has returned and before the scrub write
        is admitted, which keys and tokens in every slot hold off
-     - scrubber, error log, read, lane 1
+     - scrubber, error log, read
    * - ``ScrubOtherRowTest``
      - run m1
      - as above, with the write aimed at another row index. The correction is applied (ECC_CORRECTED
@@ -497,7 +497,7 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - review row 10
      - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
        writes only, at least one write every 5.75 cycles
-     - lane 1, overflow table
+     - overflow table
    * - ``FlushHeldRecordTest``
      - review row 12, run n3
      - hits on F, the export ring held full, the sweep's read of F, then FLUSH of F. The flush completion
@@ -506,7 +506,7 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
    * - ``OverflowBatchTest``
      - review row 13
      - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
-     - overflow table, batches
+     - overflow table
    * - ``OverflowEccTest``
      - review row 14
      - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
@@ -516,18 +516,18 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - review row 15
      - hits in every cycle of both lanes and an empty command ring. Export records keep arriving for
        every flow hit.
-     - statistics, export, lane 1
+     - statistics, export
    * - ``FlushStallTest``
      - run m10
      - as ``FenceStallTest`` with a FLUSH of the flow. The completion comes only after those results
        have been accepted and counts every hit among them.
-     - flush, statistics, lane 1
+     - flush, statistics
    * - ``FencePairTest``
      - ordering rule for two fences or flushes
      - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
-     - fence, flush
+     - flush
    * - ``CounterForwardTest``
      - run n1
      - N keys hitting one flow in every cycle of one lane. The export records and the flush completion
@@ -537,7 +537,7 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - run n4, corner case
      - both lanes hitting one flow in the cycles around the sweep's read-and-clear of its counter.
        Export deltas and later counts add up to the hits, with none counted twice.
-     - lane 1, statistics, export
+     - statistics, export
    * - ``FlushHitTest``
      - run n4
      - hits on F in the read phases just before its FLUSH, all of them in the flush completion
