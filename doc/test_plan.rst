@@ -620,5 +620,5 @@ Models and proofs
 
 The Murphi models of the token protocol and the statistics pipeline, and what they leave out, are
 described in the interface specification under Protocol models. ``make model`` runs them. Formal proofs
-of batch atomicity at two trees and depth three and of the counter invariant are planned and wait for
-batches and the flow counters.
+of batch atomicity at two trees and depth three and of the counter invariant are planned. Batches are in
+this build, and the counter proof waits for the flow counters.
