@@ -464,10 +464,15 @@ module ery_regs #(
   ))
   else $error("ery_regs: rvalid dropped or rdata changed before rready");
 
-  ready_with_valid :
+  // one implication per property, because Verilator drops disable iff on an and of two
+  write_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid) and (s_axil_arready |-> s_axil_arvalid))
-  else $error("ery_regs: ready raised without a pending request");
+      s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
+  else $error("ery_regs: write ready raised without a pending request");
+
+  read_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> s_axil_arvalid)
+  else $error("ery_regs: read ready raised without a pending request");
 
   one_write_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> !bvalid_q)
