@@ -924,7 +924,8 @@ BUS_ERROR and its own command id and opcode.
    * - 0x11
      - BUS_ERROR
      - the fetch of the entry returned an error response on either beat. The completion then carries
-       command id 0 and opcode 0, and the entry is taken as if its chain flag were clear
+       command id 0 and opcode 0, and the entry is taken as if its chain flag were set, so the
+       commands after it up to the next one with the chain flag clear complete with BATCH_ABORTED
    * - 0x01
      - BAD_OPCODE
      - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow

@@ -503,9 +503,10 @@ module ery_cmd_parse #(
   end
 
   // batch state
-  // a failed fetch ends its batch as if the chain flag were clear, and the commands after a
-  // failing one are not checked until the batch ends
-  assign chain_kept = s2_q.chain && !s2_checks_q.bus_error;
+  // a failed fetch is taken as if its chain flag were set, so the rest of the host's batch is
+  // aborted too and never lands on its own. The commands after a failing one are not checked
+  // until the batch ends.
+  assign chain_kept = s2_q.chain || s2_checks_q.bus_error;
   assign status = (batch_failed_q && !s2_checks_q.bus_error) ? ery_pkg::ST_BATCH_ABORTED
       : check_status;
   assign passed = (status == ery_pkg::ST_OK);

@@ -526,7 +526,7 @@ async def batches_commit_and_roll_back(dut):
 
 @cocotb.test()
 async def batch_bus_errors(dut):
-    """A fetch error inside a batch ends it, and entries after a failing command are not checked."""
+    """A fetch error fails its batch and the commands after it up to the next chain-clear one."""
     bench = ParseBench(dut)
     await bench.start()
     rng = random.Random(32)
