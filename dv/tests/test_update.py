@@ -321,7 +321,8 @@ def chained_fence():
 @pyuvm.test()
 class BatchAbortTest(UpdateTest):
     """Batches failing at their last command, in their middle, on a chained NOP or FENCE and on a failed
-    fetch are dropped whole in both lanes, with committed tokens ahead of them and good batches behind."""
+    fetch are dropped whole in both lanes, with committed tokens ahead of them and good batches behind.
+    A failed fetch also aborts the batch after it when it was the last entry of its own."""
 
     budget = 30_000
 
@@ -363,20 +364,24 @@ class BatchAbortTest(UpdateTest):
             rejected += len(statuses)
             await bench.wait(rng.randrange(3 * env.latency))
 
-        # a failed fetch ends the batch as if its chain flag were clear, so the commands after it commit
-        # as a batch of their own
-        start = len(env.ring.history)
-        held = drafts(4)
-        for command in held:
+        # a failed fetch is taken as if its chain flag were set, so the failed batch runs on to the next
+        # command with the flag clear, even where the lost entry had ended its batch
+        lost_inside = drafts(6)
+        for command in lost_inside[:5]:
             command.chain = 1
-        env.submit(held[:3])
-        env.ring.submit(held[3].to_bytes(), error_beats=(0,))
-        env.submit(chain(table.rewrites(2, rng)))
+        lost_last = drafts(3) + table.rewrites(1, rng)
+        lost_last[0].chain = 1
+        plan = [(command, (0,) if index == 3 else ()) for index, command in enumerate(lost_inside)]
+        plan += [(command, (1,) if index == 1 else ()) for index, command in enumerate(lost_last)]
+        start = len(env.ring.history)
+        for command, beats in plan:
+            env.ring.submit(command.to_bytes(), error_beats=beats)
         await env.wait_commands()
         statuses = [c.status for c in env.ring.history[start:]]
-        planned = [int(status) for status in [ABORTED] * 3 + [CmdStatus.BUS_ERROR, OK, OK]]
+        lost = CmdStatus.BUS_ERROR
+        planned = [int(status) for status in [ABORTED] * 3 + [lost] + [ABORTED] * 3 + [lost, ABORTED, OK]]
         bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
-        rejected += 4
+        rejected += len(planned) - 1
 
         await self.finish(env)
         errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
