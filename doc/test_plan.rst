@@ -179,11 +179,13 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model, and the answer of each step by stamp
    * - ``top``
      - ``FetchBusErrorTest``
-     - BUS_ERROR with command id 0 and opcode 0 for every entry fetched with an error response, no
-       token from such an entry, CMD_ERRORS rising by three, and LANE_TOKENS equal to the tokens
-       accepted since reset
-     - seven commands with SLVERR on the first, the second or both beats of three entries, with keys in
-       every cycle, the lost slot writes chosen to turn every key into a conflict if they landed
+     - BUS_ERROR with command id 0 and opcode 0 for every entry fetched with an error response, the
+       failed entry taken as chained so that the rest of its batch and the command after it are
+       aborted, no token from any of them, CMD_ERRORS rising by the failed and aborted commands, and
+       LANE_TOKENS equal to the tokens accepted since reset
+     - eleven commands with SLVERR on the first, the second or both beats of four entries, one of them
+       inside a batch, with keys in every cycle of both lanes, the lost and aborted slot writes chosen
+       to turn every key into a conflict if they landed
      - model, told which entries failed
    * - ``top``
      - ``ResetHandshakeTest``
@@ -271,8 +273,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - six failing batches (BAD_ROW last, BAD_PREFIX then BAD_TREE in the middle, chained NOP, MAP_WR
        with a bit at ``trees``, chained FENCE, a largest batch and a BAD_ROW), each behind three single
        writes and ahead of a good batch, lane 0 stalled for 200 cycles once, then the longest failing
-       batch while lane 1 lags a full token FIFO behind lane 0, and a batch cut by a failed fetch, whose
-       later chained commands commit as a batch of their own
+       batch while lane 1 lags a full token FIFO behind lane 0, and failed fetches taken as if chained,
+       one in the middle of a batch aborting the rest of it and one that ended its batch aborting the
+       next command up to its chain-clear end
      - model
    * - ``update``
      - ``LeafSplitTest``

@@ -145,8 +145,8 @@ class Model:
                 self._issue(command, second)
             return out
 
-        # a failed fetch ends the batch as if its chain flag were clear
-        chain = bool(command.chain) and not bus_error
+        # a failed fetch is taken as if its chain flag were set, so that no part of its batch commits
+        chain = bool(command.chain) or bus_error
 
         if self._batch_failed:
             out.append(self._complete(command, CmdStatus.BUS_ERROR if bus_error else CmdStatus.BATCH_ABORTED))

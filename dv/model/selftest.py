@@ -170,8 +170,8 @@ def check_stream():
     expect_equal(later.token_count, 17, "overflow pair issues one token")
     statuses = [c.status for c in later.submit_all([slot_write(0, 0, 0, cmd_id=21, chain=1)])]
     statuses += [c.status for c in later.submit(slot_write(0, 0, 1, cmd_id=22, chain=1), bus_error=True)]
-    statuses += [c.status for c in later.submit_all([slot_write(0, 0, 2, cmd_id=23)])]
-    expect_equal(statuses, [S.BATCH_ABORTED, S.BUS_ERROR, S.OK], "bus error ends and drops its batch")
+    statuses += [c.status for c in later.submit_all([slot_write(0, 0, 2, cmd_id=23), slot_write(0, 0, 3, cmd_id=24)])]
+    expect_equal(statuses, [S.BATCH_ABORTED, S.BUS_ERROR, S.BATCH_ABORTED, S.OK], "bus error drops its whole batch")
     expect_equal(later.token_count, 18, "only the command after the failed batch issues a token")
 
 

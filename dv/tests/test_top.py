@@ -786,44 +786,52 @@ class FetchBusErrorTest(EryTest):
         free = empty_live_tree(env, builder)
         wildcard = Rule(env.cfg.flows - 1, Key(), Lengths())
 
-        # a slot write lost to a bus error would turn every key into a conflict through the root below
+        # A wildcard slot write that lands would turn every key into a conflict through the root below. A
+        # failed entry is taken as chained, so the command after it is aborted with its batch.
+        bus_error, aborted = int(CmdStatus.BUS_ERROR), int(CmdStatus.BATCH_ABORTED)
         plan = [
-            (slot_write(free, 5, 0, wildcard), (0,)),
-            (nop(), ()),
-            (node_write(free, 0, 0, Node(NodeKind.LEAF, 0, 0, 5)), ()),
-            (slot_write(free, 5, 1, wildcard), (1,)),
-            (nop(), (0, 1)),
-            (slot_write(free, 5, 2), ()),
-            (nop(), ()),
+            (slot_write(free, 5, 0, wildcard), (0,), bus_error),
+            (nop(), (), aborted),
+            (node_write(free, 0, 0, Node(NodeKind.LEAF, 0, 0, 5)), (), 0),
+            (slot_write(free, 5, 1, wildcard), (1,), bus_error),
+            (nop(), (0, 1), bus_error),
+            (slot_write(free, 5, 2, wildcard), (), aborted),
+            (nop(), (), 0),
+            (slot_write(free, 5, 3, wildcard, chain=1), (), aborted),
+            (slot_write(free, 5, 4, wildcard, chain=1), (0,), bus_error),
+            (slot_write(free, 5, 5, wildcard), (), aborted),
+            (nop(), (), 0),
         ]
-        bus_error = int(CmdStatus.BUS_ERROR)
-        expected = [bus_error if beats else 0 for _, beats in plan]
-        source = env.sources[0]
-        source.make_key = InRuleKeys(rules)
-        source.saturate = True
+        expected = [status for _, _, status in plan]
+        failed = sum(1 for _, beats, _ in plan if beats)
+        for source in env.sources:
+            source.make_key = InRuleKeys(rules)
+            source.saturate = True
         errors_before = await env.regs.read(regmap.CMD_ERRORS)
         tokens_before = env.host.tokens
         start = len(env.ring.history)
-        for command, beats in plan:
+        for command, beats, _ in plan:
             env.ring.submit(command.to_bytes(), error_beats=beats)
         await env.wait_commands()
         done = env.ring.history[start:]
         bench.check([c.status for c in done] == expected,
                     f"model statuses {[c.status for c in done]}, the plan expects {expected}")
-        for command, (_, beats) in zip(done, plan):
+        for command, (_, beats, _) in zip(done, plan):
             if beats:
                 bench.check(command.cmd_id == 0 and command.opcode == 0,
                             f"bus error completion with id {command.cmd_id} and opcode {command.opcode}")
-        bench.check(env.mem.error_beats_sent >= 4, f"{env.mem.error_beats_sent} SLVERR beats were sent, 4 planned")
+        bench.check(env.mem.error_beats_sent >= failed + 1,
+                    f"{env.mem.error_beats_sent} SLVERR beats were sent, {failed + 1} planned")
 
         await bench.wait(300)
         await env.drain()
         await env.check_final_stamp()
         tokens = env.host.tokens - tokens_before
-        bench.check(tokens == 2, f"the model took {tokens} tokens, the plan has 2")
+        bench.check(tokens == 1, f"the model took {tokens} tokens, the plan has 1")
         errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
         lane_tokens = await env.read_counter(0, "tokens")
-        bench.check(errors == 3, f"CMD_ERRORS rose by {errors}, 3 fetches failed")
+        rejected = sum(1 for status in expected if status)
+        bench.check(errors == rejected, f"CMD_ERRORS rose by {errors}, {rejected} commands failed")
         bench.check(lane_tokens == env.host.tokens,
                     f"LANE_TOKENS reads {lane_tokens}, {env.host.tokens} tokens were accepted since reset")
 
