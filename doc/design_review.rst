@@ -143,11 +143,12 @@ Second review
        parity. Successive maintenance grants alternate parity.
      - planned: saturated hits with an empty command ring and export progress checked
 
-Testbench
----------
+Update protocol tests
+---------------------
 
-This fault lay in the checking of the top-level testbench, not in the design, and would have hidden the
-fault of row 11.
+These faults were found while the tests of batches and fences were written. Row 16 lay in the checking
+of the top-level testbench, not in the design, and would have hidden the fault of row 11. Row 17 lay in
+the specification.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +169,13 @@ fault of row 11.
        must be accepted before the completion is written.
      - every top-level test with fences, among them ``FenceStallTest``, ``BatchTooLongTest`` and
        ``LargestBatchesTest``
+   * - 17
+     - A batch of six writes has its fourth entry fetched with an error response. The entry was
+       taken as if its chain flag were clear, so the first three writes were rolled back and the last
+       two committed as a batch of their own. A leaf split sent this way can switch its node to rows
+       that were never written.
+     - high
+     - A failed entry is taken as if its chain flag were set, so the rest of its batch completes with
+       BATCH_ABORTED up to the next command with the flag clear and no batch is applied in part. When
+       the lost entry had ended its batch, the next batch is aborted as well and the host sends it again.
+     - ``BatchAbortTest``
