@@ -163,8 +163,8 @@ class UpdateTest(EryTest):
 @pyuvm.test()
 class BatchTooLongTest(UpdateTest):
     """Batches of exactly the largest size pass, one token more is refused with no token in either lane,
-    alone and behind a fence that waits on stalled outputs while the commands behind it fill the
-    completion buffer."""
+    alone, behind a fence that waits on stalled outputs while the commands behind it fill the completion
+    buffer, and with the completion ring nearly full."""
 
     budget = 30_000
 
@@ -234,6 +234,34 @@ class BatchTooLongTest(UpdateTest):
         bench.check(completion >= stall_start + length,
                     f"fence completion written in cycle {completion}, the outputs were stalled "
                     f"until cycle {stall_start + length}")
+
+        # the same refusal with the completion ring nearly full, which limits the commands taken as the
+        # buffer did
+        ring = env.ring
+        ring.hold_cpl_head = True
+        await bench.wait(16)
+        room = 5
+        free = (ring.cpl_head_reg - ring.cpl_write_index - 1) % ring.cpl_size
+        await env.run_commands([nop() for _ in range(free - room)])
+        first = len(ring.history)
+        entry = (ring.tail + len(ring.pending)) % ring.cmd_size
+        cases = [
+            (chain(table.rewrites(largest + 1, rng, draft=True)), too_long),
+            (table.rewrites(1, rng), [OK]),
+        ]
+        for commands, _ in cases:
+            env.submit(commands)
+        await bench.wait(300)
+        head = await env.regs.read(regmap.CMD_HEAD)
+        taken = (head - entry) % ring.cmd_size
+        bench.check(taken == room, f"{taken} commands taken with room for {room} completions in the ring")
+        early = [c.cmd_id for c in ring.history[first:] if c.written >= 0]
+        bench.check(not early, f"completions of commands {early} written into a full completion ring")
+        ring.hold_cpl_head = False
+        await env.wait_commands()
+        statuses = [c.status for c in ring.history[first:]]
+        planned = [int(status) for _, statuses in cases for status in statuses]
+        bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
         await self.finish(env)
 
 
