@@ -116,6 +116,8 @@ class ParseBench:
                 raise CheckError(f"edge {self.edge}: held record of command {got['cmd_id']} with status "
                                  f"{got['status']:#x} and abort {got['batch_abort']}")
             self.held.append(got)
+            if len(self.held) > self.cfg.max_batch:
+                raise CheckError(f"edge {self.edge}: {len(self.held)} held records, more than the largest batch")
             return
         if got["batch_abort"] and not self.held:
             raise CheckError(f"edge {self.edge}: command {got['cmd_id']} aborts a batch that holds nothing")
@@ -196,6 +198,8 @@ class ParseBench:
             word = read(dut.tok_token)
             self.pending.append(word)
             self.pushes += 1
+            if len(self.pending) > self.cfg.max_batch:
+                raise CheckError(f"edge {self.edge}: {len(self.pending)} uncommitted tokens, more than the largest batch")
             if layouts.token_fields(word)["op"] in BARRIER_OPS:
                 if self.barrier_open:
                     raise CheckError(f"edge {self.edge}: fence or flush pushed while another is open")
