@@ -232,6 +232,12 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        installed rules, 256 cycles of host read latency
      - the specification's target, model
    * - ``top``
+     - ``BurstyWriteRateTest``
+     - as ``WriteRateTest``, with a source queue of 256 keys
+     - keys on both lanes in bursts at the full rate, 100 cycles on and 93 off on average, which offers
+       297.6 Mpps over the window, the ring kept full as above
+     - the specification's target, model
+   * - ``top``
      - ``LaneDriftTest``
      - one lane ahead of the other by at least half the token FIFO depth, both by LANE_TOKENS and by the
        stamps of keys accepted in one cycle, every key answered at its stamp in its own lane, fences
@@ -498,8 +504,8 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - scrubber, statistics, export
    * - ``CommandRateTest``
      - review row 10
-     - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
-       writes only, at least one write every 5.75 cycles
+     - write rate at 256 cycles of host read latency with overflow writes only, at least one write every
+       5.75 cycles (bursty keys are covered by ``BurstyWriteRateTest``)
      - overflow table
    * - ``FlushHeldRecordTest``
      - review row 12, run n3

@@ -1106,6 +1106,10 @@ class WriteRateTest(EryTest):
     """Keys at 297.6 Mpps on both lanes and a full command ring behind 256 cycles of host latency."""
 
     budget = 50_000
+    window = 10_000
+
+    def offer(self, source):
+        source.rate = KEY_RATE
 
     async def scenario(self, env):
         rng = random.Random(env.seed)
@@ -1118,11 +1122,11 @@ class WriteRateTest(EryTest):
 
         for source in env.sources:
             source.make_key = RuleKeys(writes.rules, hit_ratio=0.8)
-            source.rate = KEY_RATE
+            self.offer(source)
         await keep_ring_full(env, writes, 250, 1500)
         start = env.bench.cycle
         tokens_start = await lane_tokens(env)
-        await keep_ring_full(env, writes, 250, 10000)
+        await keep_ring_full(env, writes, 250, self.window)
         tokens_end = await lane_tokens(env)
         end = env.bench.cycle
 
@@ -1140,6 +1144,19 @@ class WriteRateTest(EryTest):
         await env.wait_commands(limit=20_000)
         await env.drain()
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class BurstyWriteRateTest(WriteRateTest):
+    """The same with keys in bursts at the full rate, 100 cycles on and 93 off on average, which offers
+    297.6 Mpps over a long window."""
+
+    window = 8_000
+
+    def offer(self, source):
+        source.rate = 1.0
+        source.burst_on, source.burst_off = 100, 93
+        source.depth = 256
 
 
 # Rule-slot writes on the root leaf row of each live tree. Every write carries a flow index not used
