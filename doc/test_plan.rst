@@ -3,13 +3,13 @@ Test plan
 
 The block is verified in simulation at two levels with cocotb and pyuvm. The top-level testbench drives
 ``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
-register master, and a host memory that holds the rings, answers the command fetches after a set
-latency and checks every AXI4 burst. The host driver writes commands while the ring has room, reads
-``CMD_HEAD`` when the ring is full and reuses only the entries it has passed. Unit testbenches drive the
-command parser, the leaf stage and the RAM wrappers directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
-written from the interface specification. The tree builder in ``dv/builder``
-turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule
-sets and keys inside, beside and outside their rules.
+register master, and a host memory that holds the rings, answers the command fetches after a set latency
+and checks every AXI4 burst. The host driver writes commands while the ring has room, reads ``CMD_HEAD``
+when the ring is full and reuses only the entries it has passed. Unit testbenches drive the command
+parser, the leaf stage and the RAM wrappers directly. Expected values come from the transaction-level
+reference model in ``dv/model``, which is written from the interface specification. The tree builder in
+``dv/builder`` turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and
+IP-chain-like rule sets and keys inside, beside and outside their rules.
 
 Every top-level test checks each result of both lanes as it arrives. Results must come in key order
 with the key's tag, with exactly LAT cycles of latency when no output stall fell in the key's flight and
@@ -20,12 +20,13 @@ exceed the tokens rung in before the key. It must also be above the position of 
 completion the host had read before the key was accepted.
 
 Completions must come in ring order with the command id, opcode and status that the model gives. The
-testbench records the token position of every fence and the cycle in which its completion is written.
-No result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at
-most one fence is open, no key behind the next fence may be admitted in either lane before the open
-fence's completion write is issued or before every result ahead of the open fence has been accepted. Monitors on every port check the handshakes and the bursts, and every valid and
-ready output of the top must be low in every cycle held in reset. Each test ends with a probe key in
-each lane, whose stamp must equal the number of committed tokens.
+testbench records the token position of every fence and the cycle in which its completion is written. No
+result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at most
+one fence is open, no key behind the next fence may be admitted in either lane before the open fence's
+completion write is issued or before every result ahead of the open fence has been accepted. Monitors on
+every port check the handshakes and the bursts, and every valid and ready output of the top must be low
+in every cycle held in reset. Each test ends with a probe key in each lane, whose stamp must equal the
+number of committed tokens.
 
 Suites
 ------
@@ -34,10 +35,11 @@ Suites
 given).
 
 The three top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
-``top_full_RANDOM_INIT`` and ``update_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
-value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
-shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
-so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
+``top_full_RANDOM_INIT`` and ``update_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every
+register of the top a random value drawn from ``SEED``. The top is two-state in these runs, which means
+that a register missed by reset shows up as a wrong value and never as X. The testbench drives ``rst_n``
+low before the first clock edge, so the asynchronous reset acts on that random state. The unit suites do
+not set a random initial state.
 
 .. list-table::
    :header-rows: 1
