@@ -76,8 +76,9 @@ not set a random initial state.
 Existing tests
 --------------
 
-The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The unit testbench of
-the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
+The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The
+unit testbench of the leaf stage drives one slot per cycle and checks each key's tree result four cycles
+later.
 
 .. list-table::
    :header-rows: 1
@@ -449,10 +450,14 @@ Planned tests
 
 Each row of the design review that has no covering test, each counterexample of the protocol models and
 each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
-by ``BackpressureTest`` and row 7 by ``StampWrapTest``. The corner cases of a move between trees and of a double-bit error on a key's
-leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a leaf split under traffic by
-``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``. The rules that decide each outcome are stated in the interface specification,
-mostly under Ordering and Completions. A test that waits for nothing can be written for this build.
+by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11 by ``BatchTooLongTest``,
+``LargestBatchesTest`` and ``FenceStallTest``, and row 10, except for overflow writes, by
+``WriteRateTest`` and ``BurstyWriteRateTest``. The corner cases of a move between trees and of a
+double-bit error on a key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
+leaf split under traffic by ``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``, and a
+fence issued while both lanes are stalled by ``FenceStallTest``. The rules that decide each outcome are
+stated in the interface specification, mostly under Ordering and Completions. A test that waits for
+nothing can be written for this build.
 
 .. list-table::
    :header-rows: 1
