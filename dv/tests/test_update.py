@@ -766,3 +766,105 @@ class RebuildSwapTest(UpdateTest):
             self.logger.info("tree %d rebuilt into tree %d in %d commands, live mask %#05x",
                              tree, spare, len(update.commands), builder.live_mask)
         await self.finish(env)
+
+
+@pyuvm.test()
+class RandomUpdatesTest(UpdateTest):
+    """Single writes, batches that pass or fail, fences and spare swaps in random order, under keys and
+    output stalls that differ between the lanes."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        cfg = env.cfg
+        await env.ring.configure()
+        env.ring.strict_status = False
+        table = await install_ports(env)
+
+        # the spare holds other flows for some ports and rules of its own, so that a swap changes answers
+        spare = cfg.spare
+        live = cfg.reset_live_mask
+        own_ports = [0x2000 + index for index in range(4)]
+        spare_rules = [port_rule(port, table.fresh_flow()) for port in rng.sample(table.ports, 4) + own_ports]
+        await env.load([node_write(spare, 0, 0, LEAF_ROOT)]
+                       + [slot_write(spare, 0, slot, rule) for slot, rule in enumerate(spare_rules)])
+        saturate(env, PortKeys(table, ports=table.ports + own_ports))
+        malformed = [
+            (lambda: bad_row(cfg), CmdStatus.BAD_ROW),
+            (bad_prefix, CmdStatus.BAD_PREFIX),
+            (lambda: map_write(1 << cfg.trees), CmdStatus.BAD_TREE),
+            (chained_nop, CmdStatus.BAD_BATCH),
+            (chained_fence, CmdStatus.BAD_BATCH),
+        ]
+        for board in env.scoreboards:
+            board.check_answers()
+            board.kept = []
+
+        first = len(env.ring.history)
+        planned = []
+        inside = set()
+        spare_live = False
+        tally = {"single": 0, "batch": 0, "failing": 0, "fence": 0, "swap": 0}
+        for _ in range(120):
+            choice = rng.random()
+            if choice < 0.25:
+                kind = "single"
+                commands = table.rewrites(rng.randint(1, 3), rng)
+                statuses = [OK] * len(commands)
+            elif choice < 0.55:
+                kind = "batch"
+                size = rng.randint(2, cfg.max_batch)
+                closing = rng.choice(([], [nop()], [fence()]))
+                writes = size - 1 if closing and closing[0].opcode == Opcode.FENCE else size
+                commands = chain(table.rewrites(writes, rng) + closing)
+                statuses = [OK] * len(commands)
+            elif choice < 0.75:
+                kind = "failing"
+                size = rng.randint(1, cfg.max_batch)
+                make, status = rng.choice(malformed)
+                at = rng.randrange(size)
+                drafts = table.rewrites(size, rng, draft=True)
+                commands = chain(drafts[:at] + [make()] + drafts[at:])
+                statuses = [ABORTED] * at + [status] + [ABORTED] * (size - at)
+            elif choice < 0.85:
+                kind = "fence"
+                commands = [fence()]
+                statuses = [OK]
+            else:
+                kind = "swap"
+                spare_live = not spare_live
+                commands = [map_write(live | (1 << spare if spare_live else 0))]
+                statuses = [OK]
+            tally[kind] += 1
+            before = env.host.tokens
+            env.submit(commands)
+            if kind == "batch":
+                inside.update(range(before + 1, env.host.tokens))
+            planned += [int(status) for status in statuses]
+
+            if rng.random() < 0.15:
+                stall_outputs(env, rng.choice(((0,), (1,), LANES)), bench.cycle + rng.randrange(20),
+                              rng.randint(1, 150))
+            if rng.random() < 0.2:
+                source = env.sources[rng.choice(LANES)]
+                source.saturate = rng.random() < 0.5
+                source.rate = rng.choice((0.3, 0.7, 1.0))
+            await bench.wait(rng.randrange(60))
+            while env.ring.outstanding > 48:
+                await bench.wait(8)
+
+        await env.wait_commands()
+        statuses = [c.status for c in env.ring.history[first:]]
+        bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
+        saturate(env, PortKeys(table, ports=table.ports + own_ports))
+        await bench.wait(4 * env.latency)
+        for board in env.scoreboards:
+            board.check_answers()
+            stamps = sorted({res.stamp for _, res in board.kept} & inside)
+            board.kept = None
+            bench.check(not stamps, f"lane {board.lane} answered keys at stamps {stamps[:8]} inside a batch")
+        self.logger.info("steps %s, %d tokens", tally, env.host.tokens)
+        bench.check(min(tally.values()) >= 3, f"steps {tally}: a kind of step came up fewer than three times")
+        await self.finish(env)
