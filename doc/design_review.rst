@@ -89,7 +89,7 @@ First review
      - medium
      - The fetch engine sustains twice the write target at 256-cycle host read latency and the
        completion buffer has at least 64 entries.
-     - ``WriteRateTest`` for bursty lanes, and planned with overflow writes only
+     - ``WriteRateTest``, ``BurstyWriteRateTest``, and planned with overflow writes only
 
 Second review
 -------------
