@@ -1690,7 +1690,8 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each run below is a shipped model with one rule removed or weakened. Every counterexample is kept as a
-planned directed test, which the test plan describes.
+directed test, which the test plan describes. The tests of the scrubber and the flow counters are still
+planned.
 
 .. list-table::
    :header-rows: 1
@@ -1699,7 +1700,7 @@ planned directed test, which the test plan describes.
    * - Run
      - Change
      - Shortest trace found
-     - Planned test
+     - Test
    * - c2, m4
      - completion buffer of 2, as large as the largest batch
      - deadlock, because a failing batch writes both its tokens and fills the buffer, and the command
