@@ -34,7 +34,7 @@ def verdict_name(verdict):
     return {0: "miss", 1: f"hit {flow:#x}", 2: f"error cause {cause}"}[status]
 
 
-# Exact source-port rules on leaf row 0 of every live tree, whose root points at that row. Every write
+# exact source-port rules on leaf row 0 of every live tree, whose root points at that row. Every write
 # carries a flow index not used before, so that any token landing where it should not changes the answer
 # of the keys on its port.
 class PortTable:
