@@ -261,8 +261,9 @@ later.
      - OK for a batch of exactly the largest size, for one closed by a NOP and for one-token batches
        closed by a NOP or a FENCE, BATCH_TOO_LONG for the token past it (a write or a closing FENCE) and
        BATCH_ABORTED for the rest, no token of a refused batch in either lane, the commands taken from an
-       open fence on stopping at the completion buffer size (``CMD_HEAD``), and the fence completion
-       only after the stall
+       open fence on stopping at the completion buffer size (``CMD_HEAD``), and with the completion
+       ring held nearly full by the host, the commands taken stopping at its room, and the fence
+       completion only after the stall
      - flow rewrites of exact-port rules on leaf row 0 of every live tree, keys on those ports in every
        cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 600
        cycles, with NOPs behind it so that the commands from the FENCE on are 8 more than the
@@ -327,6 +328,15 @@ later.
        keys per lane ahead of their fence, the closest completion written within 8 cycles of the result
      - 64 FENCEs, one key per lane 16 to 79 cycles after each, outputs ready in 70 % of cycles
      - fence rules, model
+   * - ``update``
+     - ``RandomUpdatesTest``
+     - every completion status as the model gives it, no stamp inside an accepted batch in either lane,
+       each kind of step at least three times
+     - 120 random steps: one to three single writes, batches of 2 to 16 tokens closed by a write, a NOP
+       or a FENCE, failing batches with a malformed command at a random place, lone FENCEs, and MAP_WRs
+       that make the spare live or not, with random output stalls of 1 to 150 cycles on either or both
+       lanes and key rates changed per lane
+     - model at each key's stamp, fence rules
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48

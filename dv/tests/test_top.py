@@ -611,9 +611,10 @@ class TreeMoveTest(EryTest):
         await env.check_final_stamp()
 
 
-# Inserts from `candidates` until one splits a leaf. Inserts that only fill a free slot are submitted
-# as they come, and those the builder cannot place without a tree swap are rolled back.
-def next_split(env, builder, candidates, installed):
+# Inserts from `candidates` until one splits a leaf. Inserts that only fill a free slot, and splits of
+# more than `limit` commands, are submitted as they come, and those the builder cannot place without a
+# tree swap are rolled back.
+def next_split(env, builder, candidates, installed, limit=None):
     while candidates:
         rule = candidates.pop()
         saved = copy.deepcopy(builder)
@@ -623,7 +624,7 @@ def next_split(env, builder, candidates, installed):
             builder = saved
             continue
         installed.append(rule)
-        if update.how == "leaf split":
+        if update.how == "leaf split" and (limit is None or len(update.commands) <= limit):
             moved = [builder.rules[rule_id] for rule_id, place in builder.location.items()
                      if rule_id in before and place[:2] != before[rule_id][:2]]
             return builder, rule, update.commands, moved
