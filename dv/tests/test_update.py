@@ -268,7 +268,8 @@ class BatchTooLongTest(UpdateTest):
 @pyuvm.test()
 class LargestBatchesTest(UpdateTest):
     """Back-to-back batches of the largest size under keys in every cycle of both lanes, with lane 0
-    stalled at its output for a while so that it runs ahead of lane 1."""
+    stalled at its output for a while so that it runs ahead of lane 1. Lane 1 holds tready low for
+    exactly one batch at a time."""
 
     budget = 30_000
 
@@ -279,12 +280,14 @@ class LargestBatchesTest(UpdateTest):
         env.ring.strict_status = False
         table = await install_ports(env)
         largest = env.cfg.max_batch
-        await bench.wait(4 * env.latency)
+        await bench.wait_until(lambda: env.scoreboards[1].last_stamp == env.host.tokens, 2000,
+                               "lane 1 keys behind the table writes")
         for board in env.scoreboards:
             board.check_answers()
             board.kept = []
 
         start = env.host.tokens
+        window_start = bench.cycle
         boundaries = {start}
         cases = []
         for round in range(10):
@@ -307,7 +310,9 @@ class LargestBatchesTest(UpdateTest):
             bench.check(bench.cycle - stall_start < 6000, "the batches did not complete within 6,000 cycles")
         statuses = [c.status for c in env.ring.history[-len(planned):]]
         bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
-        await bench.wait(4 * env.latency)
+        for board in env.scoreboards:
+            await bench.wait_until(lambda: board.last_stamp == env.host.tokens, 2000,
+                                   f"lane {board.lane} keys behind the last batch")
 
         inside = {}
         for lane in LANES:
@@ -323,6 +328,12 @@ class LargestBatchesTest(UpdateTest):
                         f"lane {lane} answered keys at only {seen} of {len(boundaries)} batch boundaries")
         self.logger.info("measured: lane 0 ran up to %d tokens ahead of lane 1", lead)
         bench.check(lead >= largest, f"lane 0 ran at most {lead} tokens ahead of lane 1 while stalled")
+
+        # lane 1 takes a key in every cycle except the slots of each batch
+        accepted = [cycle for cycle in env.sources[1].accept_cycles if cycle >= window_start]
+        gaps = [later - earlier - 1 for earlier, later in zip(accepted, accepted[1:]) if later - earlier > 1]
+        bench.check(gaps == [largest] * len(cases),
+                    f"lane 1 held tready low for runs of {gaps} cycles, expected {len(cases)} runs of {largest}")
         await self.finish(env)
 
 
