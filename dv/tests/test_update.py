@@ -1,4 +1,3 @@
-import copy
 import random
 
 import pyuvm
@@ -11,6 +10,7 @@ from dv.model import regs as regmap
 from dv.tb import EryTest
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import InRuleKeys, RuleKeys
+from dv.tests.test_top import next_split
 
 OK = CmdStatus.OK
 ABORTED = CmdStatus.BATCH_ABORTED
@@ -425,26 +425,6 @@ class BatchAbortTest(UpdateTest):
         await self.finish(env)
         errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
         bench.check(errors == rejected, f"CMD_ERRORS rose by {errors}, {rejected} commands were refused")
-
-
-# Inserts from `candidates` until one splits a leaf in at most `limit` commands. Other inserts, and
-# longer splits, are submitted one token at a time, and inserts that need a tree swap are rolled back.
-def next_split(env, builder, candidates, installed, limit):
-    while candidates:
-        rule = candidates.pop()
-        saved = copy.deepcopy(builder)
-        before = dict(builder.location)
-        update = builder.insert(rule)
-        if not update.ok or any(command.opcode == Opcode.MAP_WR for command in update.commands):
-            builder = saved
-            continue
-        installed.append(rule)
-        if update.how == "leaf split" and len(update.commands) <= limit:
-            moved = [builder.rules[rule_id] for rule_id, place in builder.location.items()
-                     if rule_id in before and place[:2] != before[rule_id][:2]]
-            return builder, rule, update.commands, moved
-        env.submit(update.commands)
-    env.bench.fail(f"no insert split a leaf in {limit} commands or fewer")
 
 
 @pyuvm.test()
