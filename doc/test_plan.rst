@@ -272,7 +272,8 @@ later.
    * - ``update``
      - ``LargestBatchesTest``
      - no stamp inside any batch in either lane, keys at half the batch boundaries or more, lane 0 at
-       least a largest batch ahead of lane 1, everything done within 6,000 cycles
+       least a largest batch ahead of lane 1, lane 1 holding ``tready`` low for exactly one run of the
+       largest batch per batch, everything done within 6,000 cycles
      - ten back-to-back batches of the largest size, one closed by a FENCE, keys in every cycle of both
        lanes, lane 0 output stalled for 400 cycles
      - model, batch boundaries
