@@ -125,8 +125,8 @@ Second review
        command, the batch can never commit, and the command path hangs.
      - high
      - The mask side FIFO holds at least a largest batch, is committed and rolled back with the token
-       FIFO, and the configuration check enforces the depth. Reads are not allowed in a batch, so their
-       return-buffer entries never wait on an uncommitted batch.
+       FIFO, and the configuration check enforces the depth. A read may only end a batch, where its
+       token is pushed with the commit, so its return-buffer entry never waits on an uncommitted batch.
      - planned: a batch of the largest size made only of overflow writes
    * - 14
      - Overflow entries carry no check bits. One upset in an entry's flow index sends every matching key

@@ -849,6 +849,11 @@ taken as its second half and must be an OVF_MASK, which carries the mask in byte
 else, its chain and command id included. The pair gets one completion, with the first entry's command id
 and opcode 0x03. The mask is a ``key_t`` image, 1 comparing the bit.
 
+A failed fetch of either entry of a pair fails it. If only the OVF_MASK entry failed, the pair gets one
+completion with BUS_ERROR. If the OVF_WR entry failed, its opcode is not known, so it completes alone
+with BUS_ERROR, and the OVF_MASK after it then completes with BATCH_ABORTED, command id 0 and opcode
+0x04, because a failed entry is taken as chained (see `Validation and status`_).
+
 A tree-map write sets the live mask of both lanes to dw4 [8:0]. A fence has no fields. A flow flush names
 one flow index.
 
@@ -882,13 +887,12 @@ i mod 8 of byte i/8), with the bytes above the codeword zero.
 Batches
 ~~~~~~~
 
-A batch is a run of commands in which every command but the last has its chain flag set. Its tokens
-enter each lane back to back with no key between them, or not at all. The largest batch is counted in
-tokens, and an overflow write counts one. Node, rule-slot, overflow and tree-map writes may carry the
-chain flag. NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A FENCE or FLUSH that
-ends a batch is its last token and counts towards its length. A batch is committed to both token FIFOs
-when its last command passes validation, and a batch ended by a NOP is committed without a token of
-the NOP.
+A batch is a run of commands in which every command but the last has its chain flag set. Its tokens enter
+each lane back to back with no key between them, or not at all. The largest batch is counted in tokens,
+and an overflow write counts one. Node, rule-slot, overflow and tree-map writes may carry the chain flag.
+NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A FENCE, READ or FLUSH that ends a
+batch is its last token and counts towards its length. A batch is committed to both token FIFOs when its
+last command passes validation, and a batch ended by a NOP is committed without a token of the NOP.
 
 If any command of a batch fails validation, the whole batch is dropped with no side effect. Its tokens
 are rolled back from both token FIFOs when the failing command is parsed. The failing command gets its
@@ -924,8 +928,9 @@ BUS_ERROR and its own command id and opcode.
    * - 0x11
      - BUS_ERROR
      - the fetch of the entry returned an error response on either beat. The completion then carries
-       command id 0 and opcode 0, and the entry is taken as if its chain flag were set, so the
-       commands after it up to the next one with the chain flag clear complete with BATCH_ABORTED
+       command id 0 and opcode 0, and the entry is taken as if its chain flag were set, even when only
+       the second beat failed. The commands after it, up to and including the next one with the chain
+       flag clear, complete with BATCH_ABORTED
    * - 0x01
      - BAD_OPCODE
      - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow
@@ -1441,7 +1446,8 @@ Use of the AXI4 master
 Command fetches are INCR bursts of up to eight commands (16 beats) that never leave an aligned group of
 eight entries, so they never cross 512 bytes. Up to 128 fetched commands may be outstanding or buffered.
 Read-back data is written as two-beat bursts of 32 bytes per beat with every strobe set, and export
-records and completions as single beats. Each function uses its own ID, so responses of one function
+records and completions as single beats. The first ``wvalid`` of a write is raised no later than its
+``awvalid`` and never waits for ``awready``. Each function uses its own ID, so responses of one function
 return in order and no order holds between functions. ``rready`` and ``bready`` are high in every cycle
 from the one after the internal reset is released, because the block reserves room for every response
 when it issues the request.
