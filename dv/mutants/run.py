@@ -57,13 +57,25 @@ def read_results(folder):
     return cases
 
 
-def suite_run(name, work, args):
-    """Run one suite in the copy at `work`; returns (cases or None, exit code, log text)."""
+def split_test(test):
+    """A row's test is a suite, or a suite and the tests of it that run, as in top:FenceStallTest+MapTest."""
+    suite, _, names = test.partition(":")
+    return suite, [name for name in names.split("+") if name]
+
+
+def suite_run(test, work, args):
+    """Run one suite, or the named tests of it, in the copy at `work`; returns (cases or None, exit code,
+    log text)."""
+    name, tests = split_test(test)
     command = ["make", "--no-print-directory", f"suite-{name}", f"SEED={args.seed}", "BUILD=build"]
     if args.sim:
         command.append(f"SIM={args.sim}")
+    env = dict(os.environ)
+    env.pop("COCOTB_TEST_FILTER", None)
+    if tests:
+        env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + ")$"
     with open(work / "log.txt", "w") as log:
-        subprocess.run(command, cwd=work / "tree", stdout=log, stderr=subprocess.STDOUT,
+        subprocess.run(command, cwd=work / "tree", stdout=log, stderr=subprocess.STDOUT, env=env,
                        timeout=args.timeout, check=False)
     folders = sorted((work / "tree" / "build" / "test").glob(f"*/{name}"))
     if not folders:
@@ -82,7 +94,7 @@ def prepare(work):
 
 
 def baseline(name, args):
-    work = Path(args.build) / f"baseline-{name}"
+    work = Path(args.build) / ("baseline-" + name.replace(":", "-").replace("+", "-"))
     prepare(work)
     cases, rc, _ = suite_run(name, work, args)
     if not cases:
@@ -195,7 +207,7 @@ def main(argv=None):
     all_rows = read_table(table)
     rows = [row for row in all_rows
             if (not args.ids or row["id"] in args.ids) and (not args.unit or row["unit"] in args.unit)
-            and (suites is None or row["test"] in suites)]
+            and (suites is None or split_test(row["test"])[0] in suites)]
     if not rows:
         print("no mutant selected")
         return 1
