@@ -16,5 +16,6 @@ ery_lane.sv
 ery_cmd_fetch.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv
+ery_axi_wr_arb.sv
 ery_regs.sv
 ery_pce_top.sv

@@ -441,6 +441,29 @@ package ery_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_READ = 4'd2;
   localparam logic [AXI_ID_W-1:0] AXI_ID_EXPORT = 4'd3;
 
+  // axi4 write channel, as the write arbiter's clients present it
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+  } axi_aw_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } axi_b_t;
+
   // axi4-lite slave
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;

@@ -1,0 +1,207 @@
+module ery_axi_wr_arb #(
+    parameter int unsigned CLIENTS = 3,
+    parameter type aw_t = ery_pkg::axi_aw_t,
+    parameter type w_t = ery_pkg::axi_w_t,
+    parameter type b_t = ery_pkg::axi_b_t,
+    parameter logic [CLIENTS-1:0][ery_pkg::AXI_ID_W-1:0] CLIENT_IDS = {
+      ery_pkg::AXI_ID_EXPORT, ery_pkg::AXI_ID_READ, ery_pkg::AXI_ID_CPL
+    }
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  aw_t  [CLIENTS-1:0] client_aw,
+    input  logic [CLIENTS-1:0] client_awvalid,
+    output logic [CLIENTS-1:0] client_awready,
+    input  w_t   [CLIENTS-1:0] client_w,
+    input  logic [CLIENTS-1:0] client_wvalid,
+    output logic [CLIENTS-1:0] client_wready,
+    output b_t                 client_b,
+    output logic [CLIENTS-1:0] client_bvalid,
+    input  logic [CLIENTS-1:0] client_bready,
+    output aw_t                m_aw,
+    output logic               m_awvalid,
+    input  logic               m_awready,
+    output w_t                 m_w,
+    output logic               m_wvalid,
+    input  logic               m_wready,
+    input  b_t                 m_b,
+    input  logic               m_bvalid,
+    output logic               m_bready
+);
+
+  localparam int unsigned INDEX_W = ery_pkg::clog2_min1(CLIENTS);
+
+  if (CLIENTS < 2) begin : g_bad_config
+    $error("ery_axi_wr_arb: %0d clients, at least two are needed", CLIENTS);
+  end
+
+  logic               locked_q;
+  logic [INDEX_W-1:0] owner_q;
+  logic               aw_done_q;
+  logic               w_done_q;
+  logic [INDEX_W-1:0] last_owner_q;
+
+  logic               pick_valid;
+  logic [INDEX_W-1:0] pick;
+  logic               active;
+  logic [INDEX_W-1:0] owner;
+  logic               aw_done;
+  logic               w_done;
+  logic               aw_free;
+  logic               w_free;
+  logic               take_aw;
+  logic               take_w;
+  logic               w_last;
+  logic               burst_end;
+
+  logic               awvalid_q;
+  aw_t                aw_q;
+  logic               wvalid_q;
+  w_t                 w_q;
+  logic               bready_q;
+
+  // round robin
+  // the search starts at the client after the last owner, so every client waits for at most one
+  // burst of each other client
+  always_comb begin
+    int unsigned candidate;
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int unsigned step = 1; step <= CLIENTS; step++) begin
+      candidate = int'(last_owner_q) + step;
+      if (candidate >= CLIENTS) begin
+        candidate -= CLIENTS;
+      end
+      if (!pick_valid && client_awvalid[candidate]) begin
+        pick_valid = 1'b1;
+        pick = INDEX_W'(candidate);
+      end
+    end
+  end
+
+  // burst ownership
+  // a client keeps the channel from its address until its last data beat, so every burst
+  // leaves whole and the data beats follow the addresses in order
+  assign active = locked_q || pick_valid;
+  assign owner = locked_q ? owner_q : pick;
+  assign aw_done = locked_q && aw_done_q;
+  assign w_done = locked_q && w_done_q;
+
+  assign aw_free = !awvalid_q || m_awready;
+  assign w_free = !wvalid_q || m_wready;
+  assign take_aw = active && !aw_done && client_awvalid[owner] && aw_free;
+  assign take_w = active && !w_done && client_wvalid[owner] && w_free;
+  assign w_last = take_w && client_w[owner].last;
+  assign burst_end = (aw_done || take_aw) && (w_done || w_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q     <= 1'b0;
+      owner_q      <= '0;
+      aw_done_q    <= 1'b0;
+      w_done_q     <= 1'b0;
+      last_owner_q <= INDEX_W'(CLIENTS - 1);
+    end else if (burst_end) begin
+      locked_q     <= 1'b0;
+      aw_done_q    <= 1'b0;
+      w_done_q     <= 1'b0;
+      last_owner_q <= owner;
+    end else if (active) begin
+      locked_q  <= 1'b1;
+      owner_q   <= owner;
+      aw_done_q <= aw_done || take_aw;
+      w_done_q  <= w_done || w_last;
+    end
+  end
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_ready
+    assign client_awready[client] = take_aw && (owner == INDEX_W'(client));
+    assign client_wready[client]  = take_w && (owner == INDEX_W'(client));
+  end
+
+  // output registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awvalid_q <= 1'b0;
+      wvalid_q  <= 1'b0;
+    end else begin
+      if (take_aw) begin
+        awvalid_q <= 1'b1;
+      end else if (m_awready) begin
+        awvalid_q <= 1'b0;
+      end
+      if (take_w) begin
+        wvalid_q <= 1'b1;
+      end else if (m_wready) begin
+        wvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_aw) begin
+      aw_q <= client_aw[owner];
+    end
+    if (take_w) begin
+      w_q <= client_w[owner];
+    end
+  end
+
+  assign m_aw = aw_q;
+  assign m_awvalid = awvalid_q;
+  assign m_w = w_q;
+  assign m_wvalid = wvalid_q;
+
+  // responses
+  // every client reserves room for its responses when it issues a burst, so bready stays high
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign m_bready = bready_q;
+  assign client_b = m_b;
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_b
+    assign client_bvalid[client] = m_bvalid && bready_q && (m_b.id == CLIENT_IDS[client]);
+  end
+
+`ifndef SYNTHESIS
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_awvalid && !m_awready |=> m_awvalid && $stable(
+      m_aw
+  ));
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wvalid && !m_wready |=> m_wvalid && $stable(
+      m_w
+  ));
+
+  owner_kept_within_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locked_q && !burst_end |=> locked_q && owner_q == $past(
+      owner_q
+  ));
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_checks
+    client_uses_its_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_awvalid[client] |-> client_aw[client].id == CLIENT_IDS[client]);
+
+    client_takes_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        client_bvalid[client] |-> client_bready[client]);
+  end
+
+  response_has_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) m_bvalid && m_bready |-> $onehot(
+      client_bvalid
+  ));
+`endif
+
+endmodule
