@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full cmd_parse leaf_stage
+SUITES := top top_full cmd_parse leaf_stage stats
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -25,6 +25,11 @@ leaf_stage_MODULE := dv.unit.test_leaf_stage
 leaf_stage_TOPLEVEL := ery_leaf_stage_tb
 leaf_stage_PARAMS := SIZE=1
 leaf_stage_SOURCES := dv/unit/ery_leaf_stage_tb.sv
+
+stats_MODULE := dv.unit.test_stats
+stats_TOPLEVEL := ery_stats_tb
+stats_PARAMS := SIZE=1
+stats_SOURCES := dv/unit/ery_stats_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)

@@ -11,6 +11,7 @@ ery_root_stage.sv
 ery_node_stage.sv
 ery_leaf_stage.sv
 ery_tree.sv
+ery_stats.sv
 ery_merge.sv
 ery_lane.sv
 ery_cmd_fetch.sv

@@ -540,4 +540,36 @@ package ery_pkg;
     logic [63:0] bytes;
   } flush_counts_t;
 
+  // statistics operation of one slot, from the merger
+  typedef struct packed {
+    logic              valid;
+    logic              flush;
+    logic [FLOW_W-1:0] flow;
+    logic [LEN_W-1:0]  length;
+  } stats_op_t;
+
+  // counter row of one flow in one bank, also the counts that a clear returns
+  typedef struct packed {
+    logic        error;
+    logic [31:0] last_hit;
+    logic [63:0] bytes;
+    logic [31:0] packets;
+  } stats_counts_t;
+
+  localparam int unsigned COUNTER_W = $bits(stats_counts_t);
+  localparam int unsigned COUNTER_R = secded_r(COUNTER_W);
+  localparam int unsigned COUNTER_CW_W = secded_w(COUNTER_W);
+
+  // sweep read-and-clear of one flow in one bank
+  typedef struct packed {
+    logic              bank;
+    logic [FLOW_W-1:0] flow;
+  } sweep_req_t;
+
+  typedef struct packed {
+    logic              bank;
+    logic [FLOW_W-1:0] flow;
+    stats_counts_t     counts;
+  } sweep_rsp_t;
+
 endpackage

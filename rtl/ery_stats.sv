@@ -1,0 +1,616 @@
+module ery_stats #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
+    parameter type stats_op_t = ery_pkg::stats_op_t,
+    parameter type sweep_req_t = ery_pkg::sweep_req_t,
+    parameter type sweep_rsp_t = ery_pkg::sweep_rsp_t
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         phase_i,
+    input  logic                   [               31:0] timestamp_i,
+    input  stats_op_t                                    stats_op_i,
+    output logic                                         init_done,
+    input  logic                                         sweep_req_valid,
+    output logic                                         sweep_req_ready,
+    input  sweep_req_t                                   sweep_req,
+    output logic                                         sweep_rsp_valid,
+    output sweep_rsp_t                                   sweep_rsp,
+    output logic                                         flush_busy,
+    output logic                   [ery_pkg::FLOW_W-1:0] flush_flow,
+    output logic                                         flush_gap_req,
+    output logic                                         flush_gap_bank,
+    output logic                                         flush_rsp_valid,
+    output ery_pkg::flush_counts_t                       flush_rsp,
+    output logic                                         err_valid,
+    output ery_pkg::elog_loc_t                           err_loc
+);
+
+  localparam int unsigned FLOW_W = ery_pkg::FLOW_W;
+  localparam int unsigned LEN_W = ery_pkg::LEN_W;
+  localparam int unsigned COUNTER_W = ery_pkg::COUNTER_W;
+  localparam int unsigned COUNTER_CW_W = ery_pkg::COUNTER_CW_W;
+  localparam int unsigned SYNDROME_W = ery_pkg::COUNTER_R + 1;
+  localparam int unsigned FLOWS = CFG.flows;
+  localparam int unsigned ADDR_W = ery_pkg::clog2_min1(FLOWS);
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned HALF_W = 32;
+
+  // an operation on stats_op_i belongs to the bank of the slot's phase at admission
+  localparam logic ARRIVAL_FLIP = 1'(ery_pkg::stats_delay(CFG));
+
+  if (FLOWS < 2 || FLOWS > (1 << FLOW_W)) begin : g_bad_config
+    $error("ery_stats: %0d flows outside the flow index format", FLOWS);
+  end
+
+  typedef ery_pkg::stats_counts_t counts_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    bank;
+    logic [FLOW_W-1:0] flow;
+    logic                    add;
+    logic                    clear;
+    logic                    sweep;
+    logic                    flush;
+    logic [LEN_W-1:0]        length;
+    logic [31:0]             time_stamp;
+  } rmw_op_t;
+
+  typedef struct packed {
+    logic                    bank;
+    logic [FLOW_W-1:0] flow;
+    counts_t                 counts;
+  } row_write_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    bank;
+    logic [FLOW_W-1:0] flow;
+  } flush_wait_t;
+
+  function automatic logic same_row(logic valid_a, logic bank_a, logic [FLOW_W-1:0] flow_a,
+                                    logic valid_b, logic bank_b, logic [FLOW_W-1:0] flow_b);
+    return valid_a && valid_b && (bank_a == bank_b) && (flow_a == flow_b);
+  endfunction
+
+  logic arrival_bank;
+  logic init_done_q;
+  logic [ADDR_W-1:0] init_row_q;
+
+  flush_wait_t flush_wait_q;
+  logic flush_busy_q;
+  logic [FLOW_W-1:0] flush_flow_q;
+  logic wait_here;
+  logic flush_take;
+  logic flush_second;
+  logic sweep_take;
+  rmw_op_t op_next;
+
+  rmw_op_t op_read_q;
+  rmw_op_t op_capture_q;
+  rmw_op_t op_check_q;
+  rmw_op_t op_add_q;
+  rmw_op_t op_carry_q;
+
+  logic [BANKS-1:0] read_req;
+  logic [BANKS-1:0] write_req;
+  logic [BANKS-1:0] ram_en;
+  logic [BANKS-1:0] ram_we;
+  logic [ADDR_W-1:0] ram_addr[BANKS];
+  logic [COUNTER_CW_W-1:0] ram_wdata;
+  logic [COUNTER_CW_W-1:0] ram_rdata[BANKS];
+  logic [COUNTER_CW_W-1:0] write_codeword;
+
+  logic [COUNTER_CW_W-1:0] codeword_q;
+  logic [COUNTER_W-1:0] checked_data;
+  logic [SYNDROME_W-1:0] syndrome;
+  logic err_any;
+  logic err_single;
+  logic err_double;
+
+  counts_t read_counts_q;
+  logic single_q;
+  logic double_q;
+  logic near_q;
+  logic far_q;
+
+  counts_t base;
+  counts_t add_base;
+  counts_t returned_q;
+  logic [HALF_W:0] packets_sum_q;
+  logic [HALF_W:0] low_sum_q;
+  logic [HALF_W-1:0] high_q;
+  logic [HALF_W:0] high_inc_q;
+  logic poison_q;
+
+  logic carry;
+  logic packets_full;
+  logic bytes_full;
+  counts_t new_counts;
+  logic write_valid_q;
+  row_write_t write_q;
+  logic [1:0] written_valid_q;
+  row_write_t written_q[2];
+
+  logic sweep_rsp_valid_q;
+  sweep_rsp_t sweep_rsp_q;
+  logic err_valid_q;
+  ery_pkg::elog_loc_t err_loc_q;
+
+  logic part_valid_q;
+  counts_t part_q;
+  logic sum_valid_q;
+  logic [HALF_W:0] sum_packets_q;
+  logic [HALF_W:0] sum_low_q;
+  logic [HALF_W-1:0] sum_high_a_q;
+  logic [HALF_W-1:0] sum_high_b_q;
+  logic sum_error_q;
+  logic [HALF_W:0] sum_high;
+  logic flush_rsp_valid_q;
+  ery_pkg::flush_counts_t flush_rsp_q;
+
+  // initialization walk, both banks at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_row_q  <= init_row_q + 1'b1;
+      init_done_q <= (init_row_q == ADDR_W'(FLOWS - 1));
+    end
+  end
+
+  assign init_done = init_done_q;
+
+  // operation select
+  // a flush clears its own bank in its slot and the other bank in that bank's next read phase
+  // without a hit or flush. a hit on the flushed flow in that bank takes the clear with it, so
+  // that keys behind the flush count towards the next use of the index.
+  assign arrival_bank = phase_i ^ ARRIVAL_FLIP;
+  assign wait_here = flush_wait_q.valid && (flush_wait_q.bank == arrival_bank);
+  assign flush_take = init_done_q && stats_op_i.valid && stats_op_i.flush;
+  assign flush_second = init_done_q && wait_here
+      && (!stats_op_i.valid || (!stats_op_i.flush && stats_op_i.flow == flush_wait_q.flow));
+  assign sweep_take = init_done_q && !stats_op_i.valid && !wait_here && sweep_req_valid
+      && (sweep_req.bank == arrival_bank);
+  assign sweep_req_ready = sweep_take;
+
+  always_comb begin
+    op_next = '0;
+    op_next.bank = arrival_bank;
+    op_next.length = stats_op_i.length;
+    op_next.time_stamp = timestamp_i;
+    if (init_done_q && stats_op_i.valid) begin
+      op_next.valid = 1'b1;
+      op_next.flow  = stats_op_i.flow;
+      op_next.add   = !stats_op_i.flush;
+      op_next.clear = stats_op_i.flush || flush_second;
+      op_next.flush = stats_op_i.flush || flush_second;
+    end else if (flush_second) begin
+      op_next.valid = 1'b1;
+      op_next.flow  = flush_wait_q.flow;
+      op_next.clear = 1'b1;
+      op_next.flush = 1'b1;
+    end else if (sweep_take) begin
+      op_next.valid = 1'b1;
+      op_next.flow  = sweep_req.flow;
+      op_next.clear = 1'b1;
+      op_next.sweep = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_wait_q <= '0;
+      flush_busy_q <= 1'b0;
+    end else begin
+      if (flush_take) begin
+        flush_wait_q.valid <= 1'b1;
+        flush_wait_q.bank  <= !arrival_bank;
+        flush_wait_q.flow  <= stats_op_i.flow;
+        flush_busy_q       <= 1'b1;
+      end else if (flush_second) begin
+        flush_wait_q.valid <= 1'b0;
+      end
+      if (flush_rsp_valid_q) begin
+        flush_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_take) begin
+      flush_flow_q <= stats_op_i.flow;
+    end
+  end
+
+  assign flush_busy = flush_busy_q || flush_rsp_valid_q;
+  assign flush_flow = flush_flow_q;
+  assign flush_gap_req = flush_wait_q.valid;
+  assign flush_gap_bank = flush_wait_q.bank;
+
+  // operation pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_read_q    <= '0;
+      op_capture_q <= '0;
+      op_check_q   <= '0;
+      op_add_q     <= '0;
+      op_carry_q   <= '0;
+    end else begin
+      op_read_q    <= op_next;
+      op_capture_q <= op_read_q;
+      op_check_q   <= op_capture_q;
+      op_add_q     <= op_check_q;
+      op_carry_q   <= op_add_q;
+    end
+  end
+
+  // counter banks
+  // a bank reads only in the cycles of its own phase and writes five cycles after a read, which is
+  // always in the other bank's phase, so the single port never sees a read and a write together
+  ery_secded_enc #(
+      .DATA_W(COUNTER_W)
+  ) u_encode (
+      .data    (write_q.counts),
+      .codeword(write_codeword)
+  );
+
+  assign ram_wdata = init_done_q ? write_codeword : '0;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign read_req[b] = op_read_q.valid && (op_read_q.bank == 1'(b));
+    assign write_req[b] = !init_done_q || (write_valid_q && (write_q.bank == 1'(b)));
+
+    // the port is held idle during reset, because the pipeline registers may still hold their
+    // power-up values until the first clock edge of reset clears them
+    assign ram_en[b] = rst_n && (read_req[b] || write_req[b]);
+    assign ram_we[b] = rst_n && write_req[b];
+
+    always_comb begin
+      if (!init_done_q) begin
+        ram_addr[b] = init_row_q;
+      end else if (write_req[b]) begin
+        ram_addr[b] = write_q.flow[ADDR_W-1:0];
+      end else begin
+        ram_addr[b] = op_read_q.flow[ADDR_W-1:0];
+      end
+    end
+
+    ery_ram_sp #(
+        .WIDTH(COUNTER_CW_W),
+        .DEPTH(FLOWS),
+        .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
+    ) u_counters (
+        .clk  (clk),
+        .en   (ram_en[b]),
+        .we   (ram_we[b]),
+        .addr (ram_addr[b]),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata[b])
+    );
+  end
+
+  // capture
+  always_ff @(posedge clk) begin
+    if (op_capture_q.valid) begin
+      codeword_q <= op_capture_q.bank ? ram_rdata[1] : ram_rdata[0];
+    end
+  end
+
+  // check and forwarding match
+  ery_secded_dec #(
+      .DATA_W(COUNTER_W)
+  ) u_check (
+      .codeword  (codeword_q),
+      .data      (checked_data),
+      .syndrome  (syndrome),
+      .err_any   (err_any),
+      .err_single(err_single),
+      .err_double(err_double)
+  );
+
+  // the operation two read phases ahead writes while this one adds, and the one four phases
+  // ahead wrote after this one read, so both are forwarded, the younger first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_q <= 1'b0;
+      far_q  <= 1'b0;
+    end else begin
+      near_q <= same_row(
+          op_check_q.valid,
+          op_check_q.bank,
+          op_check_q.flow,
+          op_carry_q.valid,
+          op_carry_q.bank,
+          op_carry_q.flow
+      );
+      far_q <= same_row(
+          op_check_q.valid,
+          op_check_q.bank,
+          op_check_q.flow,
+          written_valid_q[0],
+          written_q[0].bank,
+          written_q[0].flow
+      );
+    end
+  end
+
+  // an uncorrectable row restarts from zero with the poison bit set
+  always_ff @(posedge clk) begin
+    if (op_check_q.valid) begin
+      single_q <= err_single;
+      double_q <= err_double;
+      if (err_double) begin
+        read_counts_q <= '0;
+        read_counts_q.error <= 1'b1;
+      end else begin
+        read_counts_q <= counts_t'(checked_data);
+      end
+    end
+  end
+
+  // add, low halves and the upper half's increment
+  always_comb begin
+    if (near_q) begin
+      base = write_q.counts;
+    end else if (far_q) begin
+      base = written_q[1].counts;
+    end else begin
+      base = read_counts_q;
+    end
+    add_base = op_add_q.clear ? '0 : base;
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_add_q.valid) begin
+      returned_q <= base;
+      packets_sum_q <= {1'b0, add_base.packets} + 1'b1;
+      low_sum_q <= {1'b0, add_base.bytes[HALF_W-1:0]} + (HALF_W + 1)'(op_add_q.length);
+      high_q <= add_base.bytes[2*HALF_W-1:HALF_W];
+      high_inc_q <= {1'b0, add_base.bytes[2*HALF_W-1:HALF_W]} + 1'b1;
+      poison_q <= add_base.error;
+    end
+  end
+
+  // error event, only for a row read from the bank and not replaced by a forwarded write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= op_add_q.valid && !near_q && !far_q && (single_q || double_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_add_q.valid) begin
+      err_loc_q <= '0;
+      err_loc_q.source <= ery_pkg::ELOG_STATS;
+      err_loc_q.uncorrectable <= double_q;
+      err_loc_q.lane <= 1'(LANE);
+      err_loc_q.level <= ery_pkg::ELOG_LEVEL_COUNTER;
+      err_loc_q.slot <= ery_pkg::SLOT_W'(op_add_q.bank);
+      err_loc_q.row <= op_add_q.flow;
+    end
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_loc = err_loc_q;
+
+  // carry and saturation
+  assign carry = low_sum_q[HALF_W];
+  assign packets_full = packets_sum_q[HALF_W];
+  assign bytes_full = carry && high_inc_q[HALF_W];
+
+  always_comb begin
+    new_counts = '0;
+    if (op_carry_q.add) begin
+      new_counts.packets = packets_full ? '1 : packets_sum_q[HALF_W-1:0];
+      if (bytes_full) begin
+        new_counts.bytes = '1;
+      end else begin
+        new_counts.bytes = {carry ? high_inc_q[HALF_W-1:0] : high_q, low_sum_q[HALF_W-1:0]};
+      end
+      new_counts.last_hit = op_carry_q.time_stamp;
+      new_counts.error = poison_q || packets_full || bytes_full;
+    end
+  end
+
+  // write and the writes still to be forwarded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q   <= 1'b0;
+      written_valid_q <= '0;
+    end else begin
+      write_valid_q   <= op_carry_q.valid;
+      written_valid_q <= {written_valid_q[0], write_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_q.bank   <= op_carry_q.bank;
+    write_q.flow   <= op_carry_q.flow;
+    write_q.counts <= new_counts;
+    written_q[0]   <= write_q;
+    written_q[1]   <= written_q[0];
+  end
+
+  // sweep response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_rsp_valid_q <= 1'b0;
+    end else begin
+      sweep_rsp_valid_q <= op_carry_q.valid && op_carry_q.sweep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_carry_q.valid && op_carry_q.sweep) begin
+      sweep_rsp_q.bank   <= op_carry_q.bank;
+      sweep_rsp_q.flow   <= op_carry_q.flow;
+      sweep_rsp_q.counts <= returned_q;
+    end
+  end
+
+  assign sweep_rsp_valid = sweep_rsp_valid_q;
+  assign sweep_rsp = sweep_rsp_q;
+
+  // flush sum of both banks, split like the counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+      flush_rsp_valid_q <= 1'b0;
+    end else begin
+      if (op_carry_q.valid && op_carry_q.flush) begin
+        part_valid_q <= !part_valid_q;
+      end
+      sum_valid_q <= op_carry_q.valid && op_carry_q.flush && part_valid_q;
+      flush_rsp_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_carry_q.valid && op_carry_q.flush) begin
+      part_q <= returned_q;
+      sum_packets_q <= {1'b0, part_q.packets} + {1'b0, returned_q.packets};
+      sum_low_q <= {1'b0, part_q.bytes[HALF_W-1:0]} + {1'b0, returned_q.bytes[HALF_W-1:0]};
+      sum_high_a_q <= part_q.bytes[2*HALF_W-1:HALF_W];
+      sum_high_b_q <= returned_q.bytes[2*HALF_W-1:HALF_W];
+      sum_error_q <= part_q.error || returned_q.error;
+    end
+  end
+
+  assign sum_high = {1'b0, sum_high_a_q} + {1'b0, sum_high_b_q} + (HALF_W + 1)'(sum_low_q[HALF_W]);
+
+  always_ff @(posedge clk) begin
+    if (sum_valid_q) begin
+      flush_rsp_q.packets <= sum_packets_q[HALF_W] ? '1 : sum_packets_q[HALF_W-1:0];
+      flush_rsp_q.bytes   <= sum_high[HALF_W] ? '1 : {sum_high[HALF_W-1:0], sum_low_q[HALF_W-1:0]};
+      flush_rsp_q.error   <= sum_error_q || sum_packets_q[HALF_W] || sum_high[HALF_W];
+    end
+  end
+
+  assign flush_rsp_valid = flush_rsp_valid_q;
+  assign flush_rsp = flush_rsp_q;
+
+  logic unused_stats;
+  assign unused_stats = ^{syndrome, err_any, op_carry_q.length, add_base.last_hit, part_q.last_hit};
+
+`ifndef SYNTHESIS
+  logic read_phase_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_phase_bank_q <= ARRIVAL_FLIP;
+    end else begin
+      read_phase_bank_q <= arrival_bank;
+    end
+  end
+
+  phase_toggles :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phase_i != $past(phase_i));
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+    bank_read_in_read_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ram_en[b] && !ram_we[b]) |-> read_phase_bank_q == 1'(b));
+
+    bank_write_in_write_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ram_we[b] && init_done_q) |-> read_phase_bank_q != 1'(b));
+
+    bank_not_read_and_written :
+    assert property (@(posedge clk) disable iff (!rst_n) !(read_req[b] && write_req[b]));
+  end
+
+  no_operation_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_q |-> !stats_op_i.valid);
+
+  flow_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_op_i.valid |-> {1'b0, stats_op_i.flow} < (FLOW_W + 1)'(FLOWS));
+
+  sweep_flow_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_req_valid |-> {1'b0, sweep_req.flow} < (FLOW_W + 1)'(FLOWS));
+
+  sweep_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sweep_req_valid && !sweep_req_ready) |=> sweep_req_valid && $stable(
+      sweep_req
+  ));
+
+  one_flush_open :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_take |-> !flush_busy);
+
+  flush_wait_within_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q.valid |-> flush_busy_q);
+
+  flush_response_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_rsp_valid_q |-> flush_busy_q);
+
+  // every write that lands between an operation's read and its add is forwarded
+  forward_write_in_add :
+  assert property (@(posedge clk) disable iff (!rst_n) same_row(
+      op_add_q.valid, op_add_q.bank, op_add_q.flow, write_valid_q, write_q.bank, write_q.flow
+  ) |-> near_q);
+
+  forward_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) same_row(
+      op_add_q.valid,
+      op_add_q.bank,
+      op_add_q.flow,
+      written_valid_q[1],
+      written_q[1].bank,
+      written_q[1].flow
+  ) && !same_row(
+      op_add_q.valid, op_add_q.bank, op_add_q.flow, write_valid_q, write_q.bank, write_q.flow
+  ) |-> far_q);
+
+  // packet count of every row in slot order, the statistics model's view of the bank. a hit
+  // must see the count plus one and a clear must return the count, unless the row carries an
+  // error, which is set whenever its count is no longer exact
+  logic [31:0] model_packets[BANKS][FLOWS];
+  logic [31:0] model_return[5];
+  logic [31:0] model_new[5];
+  logic [31:0] model_count;
+  bit model_check_en = 1'b1;
+
+  assign model_count = model_packets[op_next.bank][op_next.flow[ADDR_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned f = 0; f < FLOWS; f++) begin
+          model_packets[b][f] <= '0;
+        end
+      end
+    end else if (op_next.valid) begin
+      model_packets[op_next.bank][op_next.flow[ADDR_W-1:0]] <=
+          op_next.add ? (op_next.clear ? 32'd1 : model_count + 1'b1) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    model_return[0] <= model_count;
+    model_new[0] <= op_next.clear ? 32'd1 : model_count + 1'b1;
+    for (int unsigned s = 1; s < 5; s++) begin
+      model_return[s] <= model_return[s-1];
+      model_new[s] <= model_new[s-1];
+    end
+  end
+
+  hit_sees_its_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model_check_en && op_carry_q.valid && op_carry_q.add && !new_counts.error)
+          |-> new_counts.packets == model_new[4]);
+
+  clear_returns_the_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model_check_en && op_carry_q.valid && op_carry_q.clear && !returned_q.error)
+          |-> returned_q.packets == model_return[4]);
+`endif
+
+endmodule
