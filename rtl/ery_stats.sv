@@ -225,8 +225,8 @@ module ery_stats #(
     end
   end
 
-  assign flush_busy = flush_busy_q || flush_rsp_valid_q;
-  assign flush_flow = flush_flow_q;
+  assign flush_busy = flush_take || flush_busy_q || flush_rsp_valid_q;
+  assign flush_flow = flush_take ? stats_op_i.flow : flush_flow_q;
   assign flush_gap_req = flush_wait_q.valid;
   assign flush_gap_bank = flush_wait_q.bank;
 
@@ -536,14 +536,16 @@ module ery_stats #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_req_valid |-> {1'b0, sweep_req.flow} < (FLOW_W + 1)'(FLOWS));
 
-  sweep_request_held :
+  // the export unit may withdraw a request when a flush of its flow opens
+  sweep_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sweep_req_valid && !sweep_req_ready) |=> sweep_req_valid && $stable(
+      (sweep_req_valid && !sweep_req_ready) |=> !sweep_req_valid || $stable(
       sweep_req
   ));
 
   one_flush_open :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_take |-> !flush_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_take |-> !flush_busy_q && !flush_rsp_valid_q);
 
   flush_wait_within_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q.valid |-> flush_busy_q);
