@@ -101,6 +101,57 @@ index is a miss, one index is a hit even when it is seen several times, and two 
 conflict error. The result carries the key's tag and its token stamp, the count of tokens that entered
 the lane before the key.
 
+Flow statistics
+---------------
+
+Each lane has its own statistics unit (``ery_stats``) with two single-port counter banks, each holding a
+row for every flow. Admission keeps a one-bit phase that toggles in every cycle, and a slot that leaves
+admission with phase p is counted in bank p. The merger hands each slot's operation (a hit with its flow
+and frame length, or a flush) to the unit a fixed number of cycles later, so the unit knows the bank of
+every arriving operation from the current phase. A bank reads only in the cycles of its own phase and
+writes only in the other bank's phase, so each bank takes one read-modify-write every two cycles and the
+two banks together keep up with a slot in every cycle.
+
+Both banks share one pipeline, which carries the bank with each operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - select the slot's operation, a waiting flush clear or a sweep request
+   * - t+1
+     - bank read
+   * - t+2
+     - read data capture
+   * - t+3
+     - SECDED check and correction, forwarding match
+   * - t+4
+     - forwarding select, 32-bit adds of packets and the low half of bytes, increment of the upper half
+   * - t+5
+     - carry select for the upper half, saturation, error bit
+   * - t+6
+     - encode and write, sweep response
+   * - t+5, t+6
+     - for the second clear of a flush, sum of the two banks, response at t+7
+
+Reads of one bank come two cycles apart and a write lands five cycles after its read. An operation
+therefore reads stale data when either of the two earlier operations of its bank touched the same flow.
+The unit keeps the row being written and the one written two cycles before, and the add takes the younger
+matching one in place of the read data. A clear takes the forwarded value as a hit does. A read that was
+forwarded is not checked, since the write in flight replaces the row.
+
+A sweep read-and-clear enters in a read phase of its bank that holds no hit or flush. A flush clears the
+flow in its own bank in its slot, and the other bank at that bank's next read phase without a hit or
+flush. A hit on the flushed flow in that bank before then carries the clear with it, returning the old
+counts to the flush and restarting the row with its own increment, so hits behind the flush count towards
+the next use. While the second clear waits, the unit asks the export unit for a gap in that bank, and
+the clear has priority over the sweep in it.
+
+After reset the unit writes the all-zero codeword into both banks, one flow per cycle, and then sets its
+``init_done``, which admission waits for.
+
 Command processor
 -----------------
 
@@ -140,6 +191,9 @@ single-port SRAM macros (``ery_ram_sp``) or its one-read one-write register file
    * - token FIFO
      - 128 per lane
      - token, 442 bits
+   * - counter bank (2 per lane)
+     - 65,536 in each bank, not per tree
+     - counter codeword, 138 bits
 
 Budgets
 -------

@@ -311,7 +311,9 @@ a transfer while the logic behind it is in reset.
 
 Once the internal reset is released, the block writes the all-zero codeword into every row of every
 table and every counter, one row index per cycle in all tables at once. It then sets ``STATUS.init_done``.
-The all-zero codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
+The counter banks hold a row for every flow, so their walk is the longest at full size and takes
+65,536 cycles (114 µs). At reduced size the trees and the counters both take 1,024 cycles. The all-zero
+codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
 zero counter, so every key misses until commands fill the trees. The key inputs hold ``tready`` low and
 the command processor does not fetch until ``init_done`` is set. The AXI4-Lite slave answers from the
 first cycles after the internal reset is released, so software can set up the rings while the tables
@@ -679,6 +681,10 @@ data.
      - 689
      - 10
      - 700
+   * - counter
+     - 129
+     - 8
+     - 138
 
 The codeword is {check[r:0], data[k-1:0]}, so data bit j is codeword bit j and check bit i is codeword
 bit k+i. Data bit j is given column c_j, the (j+1)-th integer from 3 upward that is not a power of two
@@ -1060,6 +1066,23 @@ returned it. Misses and errors count nothing. Each lane holds its counters in tw
 and odd, which take alternate slots. Each flow also keeps the time of its last hit, taken from a
 32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
 
+A bank holds one counter row per flow as a SECDED codeword (see `SECDED code`_) with the data bits below.
+A sweep or flush clear returns the row and leaves it zero.
+
+.. list-table:: Counter row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:0]
+     - packets
+   * - [95:32]
+     - bytes
+   * - [127:96]
+     - timestamp of the last hit
+   * - [128]
+     - error, set when the row was uncorrectable or a counter saturated since the last clear
+
 The export sweep visits the flows in ascending order, reads and clears the flow's counters in both lanes,
 and writes a record when the summed packet delta is nonzero or the flow has an error. A pass starts at
 most once every ``SWEEP_PERIOD`` cycles, and a value of zero stops the sweep. When the export ring is
@@ -1102,8 +1125,15 @@ A record is one full 32-byte beat at the export ring base plus 32 times its inde
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
 increment with a sticky poison bit and logs the event, and the flow's next record or flush completion
-reports the error with the counts gathered since. A counter that reaches its largest value stops there
-and is reported in the same way, so no counter wraps silently.
+reports the error with the counts gathered since. A sweep or flush clear that finds it returns zero
+counts with the error set. A counter that reaches its largest value stops there and is reported in the
+same way, so no counter wraps silently. The error is set only by an update that would carry past the
+largest value, so counts reported without the error are exact. A flush sum stops at the largest value
+of its field in the same way. A single-bit error is corrected, the corrected row is written back with
+the update, and the event is logged as correctable. A statistics event is logged with source 3, level
+13, tree 0, the bank as slot and the flow index as row. An operation whose row is still being rewritten
+by an earlier operation on the same flow takes that operation's result instead of the row it read, and
+its read is neither checked nor logged, because the rewrite replaces the row.
 
 A flow index can be reused once its old counts are out. The host deletes the flow's rules and then issues
 a flow flush. The flush completion carries every count of the flow not yet exported, summed over both
@@ -1763,6 +1793,10 @@ pipeline that writes at t+5 and forwards the writes of the last three cycles, yo
 states), a sweep that does not skip a flow under flush (6,169 states, because one bank does not need the
 skip), and four hits per run (14,071 states). The skip stays in the design because the sweep reads a
 flow's four banks in different cycles.
+
+The counter pipeline of the RTL has the form of the passing t+5 run. It reads at t, adds at t+3 and t+4
+and writes at t+5, and it forwards the writes of the two earlier operations of its bank that are still in
+flight, the younger first.
 
 Features absent from this build
 -------------------------------
