@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full cmd_parse leaf_stage stats
+SUITES := top top_full cmd_parse leaf_stage stats export
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -30,6 +30,11 @@ stats_MODULE := dv.unit.test_stats
 stats_TOPLEVEL := ery_stats_tb
 stats_PARAMS := SIZE=1
 stats_SOURCES := dv/unit/ery_stats_tb.sv
+
+export_MODULE := dv.unit.test_export
+export_TOPLEVEL := ery_export_tb
+export_PARAMS := SIZE=1
+export_SOURCES := dv/unit/ery_export_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)

@@ -1,0 +1,460 @@
+import random
+from collections import defaultdict, deque
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from dv.unit.common import CheckError, configuration, parameter, read, reset, start_clock
+
+RESPONSE_DELAY = 6
+STATS_DELAY = {0: 42, 1: 21}
+BASE = 0x1234_5000
+SIZE_LOG2 = 7
+COUNTS_W = 129
+RSP_W = 1 + 16 + COUNTS_W
+FLUSH_W = 97
+MASK32 = (1 << 32) - 1
+
+
+def pack_counts(packets, octets, last_hit, error):
+    return packets | (octets << 32) | (last_hit << 96) | (int(error) << 128)
+
+
+def pack_response(bank, flow, counts):
+    return counts | (flow << COUNTS_W) | (bank << (COUNTS_W + 16))
+
+
+def pack_flush(packets, octets, error):
+    return octets | (packets << 64) | (int(error) << 96)
+
+
+class Bank:
+    def __init__(self):
+        self.rows = defaultdict(lambda: [0, 0, 0, False])
+
+    def hit(self, flow, length, now):
+        row = self.rows[flow]
+        row[0] += 1
+        row[1] += length
+        row[2] = now
+        return row
+
+    def clear(self, flow):
+        packets, octets, last_hit, error = self.rows.pop(flow, [0, 0, 0, False])
+        return packets, octets, last_hit, error
+
+
+class ExportBench:
+    """Plays both lanes' counters, admission's gaps and the host's export ring around ery_export.
+
+    Every hit is counted in the model's banks. The bench checks that each hit ends up in exactly
+    one export record or flush completion, or is still in a bank at the end.
+    """
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.cfg = configuration(dut)
+        self.size = parameter(dut, "SIZE", 1)
+        self.random = random.Random(seed)
+        self.flows = self.cfg.flows
+        self.banks = [[Bank(), Bank()] for _ in range(2)]
+        self.cycle = 0
+        self.hits = defaultdict(lambda: [0, 0])
+        self.exported = defaultdict(lambda: [0, 0])
+        self.flushed = defaultdict(lambda: [0, 0])
+        self.responses = [deque(), deque()]
+        self.hit_rate = 0.3
+        self.hot_flows = list(range(0, self.flows, max(1, self.flows // 16)))
+        self.silent = set()
+        self.head = 0
+        self.consume = True
+        self.records = 0
+        self.next_index = 0
+        self.phase_bit = 1
+        self.aw = deque()
+        self.w = deque()
+        self.b_pending = deque()
+        self.b_ready_cycle = 0
+        self.flush = None
+        self.accepts = []
+        self.gap_req = 0
+        self.gap_bank = 0
+        self.gap = [None, None]
+        self.gap_slot = [None, None]
+        self.errors = 0
+
+    # helpers
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.enable.value = 0
+        dut.init_done.value = 0
+        dut.sweep_period.value = 0
+        dut.exp_base.value = BASE
+        dut.exp_size_log2.value = SIZE_LOG2
+        dut.exp_head.value = 0
+        dut.sweep_req_ready.value = 0
+        dut.sweep_rsp_valid.value = 0
+        dut.sweep_rsp.value = 0
+        dut.flush_busy.value = 0
+        dut.flush_flow.value = 0
+        dut.flush_rsp_valid.value = 0
+        dut.flush_rsp.value = 0
+        dut.flush_gap_req.value = 0
+        dut.flush_gap_bank.value = 0
+        dut.gap_grant.value = 0
+        dut.awready.value = 0
+        dut.wready.value = 0
+        dut.bvalid.value = 0
+        dut.bid.value = 0
+        dut.bresp.value = 0
+
+    async def start(self):
+        self.drive_idle()
+        await start_clock(self.dut)
+        await reset(self.dut)
+        self.dut.init_done.value = 1
+
+    def field(self, name, lane, width):
+        return (read(getattr(self.dut, name)) >> (lane * width)) & ((1 << width) - 1)
+
+    # one cycle: inputs are driven at the falling edge, and the handshakes that the next rising
+    # edge will take are read once they have settled
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        self.drive()
+        await ReadOnly()
+        self.sample()
+
+    def sample(self):
+        dut = self.dut
+        if read(dut.awvalid) and read(dut.awready):
+            if read(dut.awid) != 3 or read(dut.awlen) != 0 or read(dut.awsize) != 5:
+                raise CheckError("export write is not one 32-byte beat with ID 3")
+            self.aw.append(read(dut.awaddr))
+        if read(dut.wvalid) and read(dut.wready):
+            if read(dut.wstrb) != MASK32 or not read(dut.wlast):
+                raise CheckError("export beat without every strobe or wlast")
+            self.w.append(read(dut.wdata))
+        while self.aw and self.w:
+            self.record(self.aw.popleft(), self.w.popleft())
+        if read(dut.bvalid):
+            self.b_pending.popleft()
+        if read(dut.flush_done_valid):
+            self.flush_complete(read(dut.flush_done_counts))
+        self.accepts = []
+        valid = read(dut.sweep_req_valid)
+        ready = read(dut.sweep_req_ready)
+        for lane in range(2):
+            if (valid >> lane) & 1 and (ready >> lane) & 1:
+                bank = (read(dut.sweep_req_bank) >> lane) & 1
+                flow = self.field("sweep_req_flow", lane, 16)
+                self.accepts.append((lane, bank, flow))
+        self.gap_req = read(dut.gap_req)
+        self.gap_bank = read(dut.gap_bank)
+
+    def record(self, address, data):
+        expected = BASE + 32 * self.next_index
+        if address != expected:
+            raise CheckError(f"record at {address:#x}, expected {expected:#x}")
+        flow = data & 0xFFFF
+        error = (data >> 16) & 1
+        zero = (data >> 17) & 0x3FFF
+        phase = (data >> 31) & 1
+        packets = (data >> 32) & MASK32
+        octets = (data >> 64) & ((1 << 64) - 1)
+        stamp = (data >> 128) & MASK32
+        if zero or data >> 160:
+            raise CheckError(f"record of flow {flow} has nonzero reserved bits")
+        if phase != self.phase_bit:
+            raise CheckError(f"record {self.next_index} has phase {phase}")
+        if packets == 0 and not error:
+            raise CheckError(f"record of flow {flow} with a zero delta")
+        if packets and stamp == 0:
+            raise CheckError(f"record of flow {flow} has no last-hit time")
+        self.exported[flow][0] += packets
+        self.exported[flow][1] += octets
+        self.next_index = (self.next_index + 1) % (1 << SIZE_LOG2)
+        if self.next_index == 0:
+            self.phase_bit ^= 1
+        self.records += 1
+        self.b_pending.append((self.cycle + self.random.randint(1, 40), flow))
+
+    def flush_complete(self, value):
+        if self.flush is None or self.flush["done"]:
+            raise CheckError("flush completion without an open flush")
+        if not all(self.flush["returned"]):
+            raise CheckError("flush completed before both lanes returned their counts")
+        octets = value & ((1 << 64) - 1)
+        packets = (value >> 64) & MASK32
+        flow = self.flush["flow"]
+        outstanding = [f for _, f in self.b_pending if f == flow]
+        if outstanding:
+            raise CheckError(f"flush of {flow} completed before a record write of it was answered")
+        self.flushed[flow][0] += packets
+        self.flushed[flow][1] += octets
+        self.flush["done"] = True
+        hits = self.hits[flow]
+        seen = [self.exported[flow][i] + self.flushed[flow][i] for i in range(2)]
+        if seen != hits:
+            raise CheckError(f"flow {flow}: {hits} hit before the flush, {seen} exported and flushed")
+        self.silent.discard(flow)
+
+    def drive(self):
+        dut = self.dut
+        phase = self.cycle & 1
+
+        # sweep reads accepted in the last cycle clear their bank and answer later
+        for lane, bank, flow in self.accepts:
+            packets, octets, last_hit, error = self.banks[lane][bank].clear(flow)
+            self.responses[lane].append(
+                (self.cycle - 1 + RESPONSE_DELAY, pack_response(bank, flow, pack_counts(packets, octets, last_hit, error)))
+            )
+
+        # gaps: the granted slot reaches the counters as an idle read phase of the bank
+        grant = 0
+        for lane in range(2):
+            if (self.gap_req >> lane) & 1 and self.gap[lane] is None:
+                bank = (self.gap_bank >> lane) & 1
+                delay = self.random.randint(2, 12)
+                arrival = self.cycle + delay + STATS_DELAY[self.size]
+                if (arrival & 1) != bank:
+                    delay += 1
+                self.gap[lane] = self.cycle + delay
+            if self.gap[lane] is not None and self.gap[lane] == self.cycle:
+                grant |= 1 << lane
+                self.gap_slot[lane] = self.cycle + STATS_DELAY[self.size]
+                self.gap[lane] = None
+        dut.gap_grant.value = grant
+
+        # counters: a hit in this cycle's read phase, or an idle phase the sweep or a flush may use
+        ready = 0
+        busy = 0
+        flush_flows = 0
+        flush_valid = 0
+        flush_data = 0
+        for lane in range(2):
+            idle = self.random.random() >= self.hit_rate or self.gap_slot[lane] == self.cycle
+            if self.gap_slot[lane] == self.cycle:
+                self.gap_slot[lane] = None
+            flush = self.flush
+            arriving = flush is not None and not flush["done"] and flush["arrival"][lane] == self.cycle
+            if arriving:
+                idle = False
+                flush["first"][lane] = phase
+                self.flush_take(lane, phase)
+            elif not idle:
+                candidates = [f for f in self.hot_flows if f not in self.silent]
+                if candidates:
+                    flow = self.random.choice(candidates)
+                    length = self.random.randint(64, 9000)
+                    self.banks[lane][phase].hit(flow, length, self.cycle)
+                    self.hits[flow][0] += 1
+                    self.hits[flow][1] += length
+            if flush is not None and not flush["done"] and flush["arrival"][lane] <= self.cycle:
+                if not flush["returned"][lane]:
+                    busy |= 1 << lane
+                    flush_flows |= flush["flow"] << (16 * lane)
+                second = flush["first"][lane] ^ 1
+                if flush["second"][lane] is None and not arriving and idle and second == phase:
+                    self.flush_take(lane, phase)
+                    flush["second"][lane] = self.cycle
+                    flush["answer"][lane] = self.cycle + 3
+                    idle = False
+                if flush["answer"][lane] == self.cycle:
+                    flush_valid |= 1 << lane
+                    packets, octets, error = flush["counts"][lane]
+                    flush_data |= pack_flush(packets, octets, error) << (FLUSH_W * lane)
+                    flush["returned"][lane] = True
+            if idle:
+                ready |= 1 << lane
+        # the request's bank decides whether this read phase serves it
+        bank_now = read(dut.sweep_req_bank)
+        ready &= ~sum(1 << lane for lane in range(2) if ((bank_now >> lane) & 1) != phase)
+        dut.sweep_req_ready.value = ready
+        dut.flush_busy.value = busy
+        dut.flush_flow.value = flush_flows
+        dut.flush_rsp_valid.value = flush_valid
+        dut.flush_rsp.value = flush_data
+
+        # sweep responses
+        valid = 0
+        data = 0
+        for lane in range(2):
+            if self.responses[lane] and self.responses[lane][0][0] == self.cycle:
+                valid |= 1 << lane
+                data |= self.responses[lane].popleft()[1] << (RSP_W * lane)
+        dut.sweep_rsp_valid.value = valid
+        dut.sweep_rsp.value = data
+
+        # host ring: random ready, in-order responses after a delay, and the consumer index
+        dut.awready.value = int(self.random.random() < 0.7)
+        dut.wready.value = int(self.random.random() < 0.7)
+        if self.b_pending and self.b_pending[0][0] <= self.cycle:
+            dut.bvalid.value = 1
+            dut.bid.value = 3
+        else:
+            dut.bvalid.value = 0
+        if self.consume and self.random.random() < 0.3:
+            self.head = read(dut.exp_tail)
+        dut.exp_head.value = self.head
+
+    def flush_take(self, lane, bank):
+        flow = self.flush["flow"]
+        packets, octets, _, error = self.banks[lane][bank].clear(flow)
+        counts = self.flush["counts"][lane]
+        self.flush["counts"][lane] = (counts[0] + packets, counts[1] + octets, counts[2] or error)
+
+    def open_flush(self, flow, lanes_apart):
+        self.silent.add(flow)
+        first = self.cycle + 3
+        self.flush = {
+            "flow": flow,
+            "arrival": [first, first + lanes_apart] if self.random.random() < 0.5 else [first + lanes_apart, first],
+            "first": [None, None],
+            "second": [None, None],
+            "answer": [None, None],
+            "returned": [False, False],
+            "counts": [(0, 0, False), (0, 0, False)],
+            "done": False,
+        }
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        self.hit_rate = 0.0
+        self.consume = True
+        for _ in range(limit):
+            await self.step()
+            if (read(self.dut.idle) and not self.b_pending and not any(self.responses)
+                    and all(not bank.rows for lane in self.banks for bank in lane)):
+                return
+        raise CheckError("export did not drain")
+
+    def check_totals(self):
+        for flow, (packets, octets) in self.hits.items():
+            left = [0, 0]
+            for lane in self.banks:
+                for bank in lane:
+                    row = bank.rows.get(flow)
+                    if row:
+                        left[0] += row[0]
+                        left[1] += row[1]
+            seen = [self.exported[flow][i] + self.flushed[flow][i] + left[i] for i in range(2)]
+            if seen != [packets, octets]:
+                raise CheckError(f"flow {flow}: {packets} packets and {octets} bytes hit, {seen} accounted")
+
+
+async def bench(dut, seed):
+    tb = ExportBench(dut, seed)
+    await tb.start()
+    dut.sweep_period.value = 64
+    dut.enable.value = 1
+    return tb
+
+
+@cocotb.test()
+async def sweep_exports_every_hit(dut):
+    """Random hits in both lanes, ring space random, then a drain: every hit is exported once."""
+    tb = await bench(dut, 11)
+    await tb.run(4000)
+    await tb.drain()
+    tb.check_totals()
+    assert tb.records > 0, "no export record was written"
+
+
+@cocotb.test()
+async def ring_full_holds_records(dut):
+    """The host stops consuming, the sweep waits with the ring full, then resumes."""
+    tb = await bench(dut, 12)
+    tb.consume = False
+    await tb.run(3000)
+    written = tb.records
+    if written >= (1 << SIZE_LOG2):
+        raise CheckError(f"{written} records written into a ring of {1 << SIZE_LOG2}")
+    await tb.drain()
+    tb.check_totals()
+
+
+@cocotb.test()
+async def flush_takes_over_sweep_counts(dut):
+    """Flushes of hot flows while the sweep runs, the lanes apart by various distances."""
+    tb = await bench(dut, 13)
+    for round_index in range(12):
+        await tb.run(tb.random.randint(50, 400))
+        flow = tb.random.choice(tb.hot_flows)
+        tb.open_flush(flow, tb.random.choice([0, 1, 3, 7, 40, 300]))
+        for _ in range(5000):
+            await tb.step()
+            if tb.flush["done"]:
+                break
+        else:
+            raise CheckError(f"flush {round_index} of flow {flow} never completed")
+    await tb.drain()
+    tb.check_totals()
+
+
+async def flush_when_swept(tb, flow, lanes_apart, offset):
+    """Opens the flush as the sweep asks for flow + offset, so the flow's record is in flight."""
+    target = (flow + offset) % tb.flows
+    for _ in range(20000):
+        await tb.step()
+        valid = read(tb.dut.sweep_req_valid)
+        if valid and any(tb.field("sweep_req_flow", lane, 16) == target for lane in range(2)
+                         if (valid >> lane) & 1):
+            break
+    else:
+        raise CheckError(f"the sweep never reached flow {target}")
+    tb.open_flush(flow, lanes_apart)
+    for _ in range(5000):
+        await tb.step()
+        if tb.flush["done"]:
+            return
+    raise CheckError(f"flush of flow {flow} never completed")
+
+
+@cocotb.test()
+async def flush_meets_sweep(dut):
+    """Flushes timed to meet the sweep's read of the same flow, before, during and after it."""
+    tb = await bench(dut, 16)
+    tb.hit_rate = 0.6
+    for round_index in range(24):
+        flow = tb.random.choice(tb.hot_flows)
+        await flush_when_swept(tb, flow, tb.random.choice([0, 1, 2, 5, 30]), tb.random.randint(-6, 3))
+    await tb.drain()
+    tb.check_totals()
+
+
+@cocotb.test()
+async def flush_with_ring_full(dut):
+    """The sweep holds a record of the flow on a full ring when the flush arrives."""
+    tb = await bench(dut, 14)
+    tb.consume = False
+    flow = tb.hot_flows[1]
+    tb.hot_flows = [flow]
+    await tb.run(2500)
+    tb.open_flush(flow, 20)
+    for _ in range(5000):
+        await tb.step()
+        if tb.flush["done"]:
+            break
+    else:
+        raise CheckError("flush never completed with the ring full")
+    await tb.drain()
+    tb.check_totals()
+
+
+@cocotb.test()
+async def saturated_lanes_use_gaps(dut):
+    """Hits in every read phase of both lanes: the sweep advances only through granted gaps."""
+    tb = await bench(dut, 15)
+    tb.hit_rate = 1.0
+    await tb.run(6000)
+    if tb.records == 0:
+        raise CheckError("no record written while the lanes were saturated")
+    await tb.drain()
+    tb.check_totals()

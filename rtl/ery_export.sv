@@ -1,0 +1,840 @@
+module ery_export #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter type sweep_req_t = ery_pkg::sweep_req_t,
+    parameter type sweep_rsp_t = ery_pkg::sweep_rsp_t,
+    parameter type flush_counts_t = ery_pkg::flush_counts_t,
+    parameter type aw_t = ery_pkg::axi_aw_t,
+    parameter type w_t = ery_pkg::axi_w_t,
+    parameter type b_t = ery_pkg::axi_b_t,
+    localparam int unsigned LANES = 2,
+    localparam int unsigned FLOW_W = ery_pkg::FLOW_W
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                enable,
+    input  logic                                                init_done,
+    input  logic          [                   31:0]             sweep_period,
+    input  logic          [ery_pkg::AXI_ADDR_W-1:0]             exp_base,
+    input  logic          [                    4:0]             exp_size_log2,
+    input  logic          [                   15:0]             exp_head,
+    output logic          [                   15:0]             exp_tail,
+    output logic                                                record_written,
+    output logic                                                idle,
+    output logic          [              LANES-1:0]             sweep_req_valid,
+    input  logic          [              LANES-1:0]             sweep_req_ready,
+    output sweep_req_t    [              LANES-1:0]             sweep_req,
+    input  logic          [              LANES-1:0]             sweep_rsp_valid,
+    input  sweep_rsp_t    [              LANES-1:0]             sweep_rsp,
+    input  logic          [              LANES-1:0]             flush_busy,
+    input  logic          [              LANES-1:0][FLOW_W-1:0] flush_flow,
+    input  logic          [              LANES-1:0]             flush_rsp_valid,
+    input  flush_counts_t [              LANES-1:0]             flush_rsp,
+    input  logic          [              LANES-1:0]             flush_gap_req,
+    input  logic          [              LANES-1:0]             flush_gap_bank,
+    output logic          [              LANES-1:0]             gap_req,
+    output logic          [              LANES-1:0]             gap_bank,
+    input  logic          [              LANES-1:0]             gap_grant,
+    output logic                                                flush_done_valid,
+    output flush_counts_t                                       flush_done_counts,
+    output aw_t                                                 m_aw,
+    output logic                                                m_awvalid,
+    input  logic                                                m_awready,
+    output w_t                                                  m_w,
+    output logic                                                m_wvalid,
+    input  logic                                                m_wready,
+    input  b_t                                                  m_b,
+    input  logic                                                m_bvalid,
+    output logic                                                m_bready
+);
+
+  localparam int unsigned BANKS = 2 * LANES;
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned FLOWS = CFG.flows;
+  localparam int unsigned FLOW_INDEX_W = ery_pkg::flow_idx_w(CFG);
+  localparam int unsigned PACKETS_W = 35;
+  localparam int unsigned BYTES_W = 67;
+  localparam int unsigned TERMS = 8;
+  localparam int unsigned NODES = 2 * TERMS - 1;
+  localparam int unsigned TREE_DEPTH = 3;
+  localparam int unsigned SUM_CYCLES = 2 * TREE_DEPTH + 1;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned INFLIGHT_W = INDEX_W + 1;
+  localparam int unsigned RECORD_SHIFT = 5;
+  localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned PAGE_ENTRIES_W = PAGE_SHIFT - RECORD_SHIFT;
+  localparam int unsigned PAGE_W = INDEX_W - PAGE_ENTRIES_W;
+  localparam int unsigned HIGH_LSB = PAGE_SHIFT + PAGE_W;
+  localparam int unsigned ADDR_W = ery_pkg::AXI_ADDR_W;
+  localparam int unsigned GAP_WAIT = 64;
+  localparam int unsigned GAP_WAIT_W = $clog2(GAP_WAIT + 1);
+
+  localparam logic [FLOW_INDEX_W-1:0] LAST_FLOW = FLOW_INDEX_W'(FLOWS - 1);
+
+  if (FLOWS < ENTRIES || (FLOWS & (FLOWS - 1)) != 0 || ery_pkg::stats_delay(
+          CFG
+      ) + 8 > GAP_WAIT) begin : g_bad_config
+    $error(
+        "ery_export: %0d flows or a statistics delay of %0d cycles not supported",
+        FLOWS,
+        ery_pkg::stats_delay(
+            CFG
+        )
+    );
+  end
+
+  typedef struct packed {
+    logic                 has;
+    logic [31:0]          stamp;
+    logic                 error;
+    logic [PACKETS_W-1:0] packets;
+    logic [BYTES_W-1:0]   bytes;
+  } term_t;
+
+  typedef struct packed {
+    logic                       has;
+    logic [31:0]                stamp;
+    logic                       error;
+    logic [PACKETS_W-1:0]       packets;
+    logic [32:0]                low;
+    logic [1:0][BYTES_W-32-1:0] high;
+  } half_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    flush;
+    logic [FLOW_W-1:0] flow;
+    logic [INDEX_W-1:0]      index;
+    logic                    phase;
+  } side_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0]      index;
+    logic                    phase;
+    logic [FLOW_W-1:0] flow;
+    logic                    error;
+    logic [31:0]             packets;
+    logic [63:0]             bytes;
+    logic [31:0]             stamp;
+  } record_t;
+
+  function automatic term_t counts_term(ery_pkg::stats_counts_t counts);
+    term_t term;
+    term.has = (counts.packets != '0);
+    term.stamp = counts.last_hit;
+    term.error = counts.error;
+    term.packets = PACKETS_W'(counts.packets);
+    term.bytes = BYTES_W'(counts.bytes);
+    return term;
+  endfunction
+
+  function automatic term_t flush_term(flush_counts_t counts);
+    term_t term;
+    term.has = 1'b0;
+    term.stamp = '0;
+    term.error = counts.error;
+    term.packets = PACKETS_W'(counts.packets);
+    term.bytes = BYTES_W'(counts.bytes);
+    return term;
+  endfunction
+
+  // later of two last-hit times, taken on the difference so that a wrapped timestamp still
+  // orders correctly within half its range
+  function automatic half_t sum_low(term_t first, term_t second);
+    half_t half;
+    logic [31:0] difference;
+    difference = second.stamp - first.stamp;
+    half.has   = first.has || second.has;
+    if (!second.has || (first.has && $signed(difference) <= 0)) begin
+      half.stamp = first.stamp;
+    end else begin
+      half.stamp = second.stamp;
+    end
+    half.error = first.error || second.error;
+    half.packets = first.packets + second.packets;
+    half.low = {1'b0, first.bytes[31:0]} + {1'b0, second.bytes[31:0]};
+    half.high = {first.bytes[BYTES_W-1:32], second.bytes[BYTES_W-1:32]};
+    return half;
+  endfunction
+
+  function automatic term_t sum_high(half_t half);
+    term_t term;
+    term.has = half.has;
+    term.stamp = half.stamp;
+    term.error = half.error;
+    term.packets = half.packets;
+    term.bytes = {half.high[0] + half.high[1] + (BYTES_W - 32)'(half.low[32]), half.low[31:0]};
+    return term;
+  endfunction
+
+  // gather entries, one per flow in flight, at the flow's low index bits
+  logic                   [        ENTRIES-1:0]                 entry_valid_q;
+  logic                   [        ENTRIES-1:0][    FLOW_W-1:0] entry_flow_q;
+  logic                   [        ENTRIES-1:0]                 entry_closed_q;
+  logic                   [        ENTRIES-1:0]                 entry_cancelled_q;
+  logic                   [        ENTRIES-1:0]                 entry_record_q;
+  logic                   [        ENTRIES-1:0][     BANKS-1:0] entry_requested_q;
+  logic                   [        ENTRIES-1:0][     BANKS-1:0] entry_got_q;
+  ery_pkg::stats_counts_t [        ENTRIES-1:0][     BANKS-1:0] entry_counts_q;
+  logic                   [        ENTRY_W-1:0]                 head_q;
+
+  // sweep
+  logic                                                         pass_q;
+  logic                   [   FLOW_INDEX_W-1:0]                 flow_q;
+  logic                   [   FLOW_INDEX_W-1:0]                 flow_next;
+  logic                                                         current_q;
+  logic                   [               31:0]                 timer_q;
+  logic                   [        ENTRY_W-1:0]                 current_entry;
+  logic                   [        ENTRY_W-1:0]                 next_entry;
+  logic                                                         skip;
+  logic                   [          BANKS-1:0]                 accepted;
+  logic                   [          BANKS-1:0]                 requested_next;
+  logic                                                         advance;
+  logic                                                         pass_start;
+  logic                                                         pass_last;
+  logic                                                         allocate;
+  logic                   [        ENTRY_W-1:0]                 allocate_entry;
+  logic                                                         buffer_empty;
+
+  // responses
+  logic                   [          BANKS-1:0]                 response;
+  logic                   [          BANKS-1:0]                 response_to_flush;
+  ery_pkg::stats_counts_t [          BANKS-1:0]                 response_counts;
+  logic                   [          BANKS-1:0][   ENTRY_W-1:0] response_entry;
+
+  // flush
+  logic                                                         flush_open_q;
+  logic                   [         FLOW_W-1:0]                 flush_flow_q;
+  logic                   [          LANES-1:0]                 flush_busy_q;
+  logic                   [          LANES-1:0]                 flush_arrival;
+  logic                                                         flush_opens;
+  logic                   [         FLOW_W-1:0]                 flush_open_flow;
+  logic                   [         FLOW_W-1:0]                 flush_match_flow;
+  logic                                                         flush_matching;
+  logic                   [          LANES-1:0]                 flush_lane_done_q;
+  flush_counts_t          [          LANES-1:0]                 flush_lane_counts_q;
+  logic                   [          BANKS-1:0]                 flush_pending_q;
+  logic                   [          BANKS-1:0]                 flush_got_q;
+  ery_pkg::stats_counts_t [          BANKS-1:0]                 flush_counts_q;
+  logic                                                         flush_summing_q;
+  logic                                                         flush_result_q;
+  flush_counts_t                                                flush_result_counts_q;
+  logic                   [     INFLIGHT_W-1:0]                 flush_wait_q;
+  logic                                                         absorb;
+  logic                   [        ENTRY_W-1:0]                 absorb_entry;
+  logic                                                         flush_push;
+  logic                                                         flush_done;
+
+  // retire and ring
+  logic                   [        ENTRY_W-1:0]                 head;
+  logic                                                         head_complete;
+  logic                                                         head_retire;
+  logic                                                         record_push;
+  logic                   [        INDEX_W-1:0]                 ring_mask_q;
+  logic                   [        INDEX_W-1:0]                 reserve_q;
+  logic                   [        INDEX_W-1:0]                 reserve_next;
+  logic                                                         phase_q;
+  logic                                                         ring_room;
+  logic                   [     INFLIGHT_W-1:0]                 inflight_q;
+  logic                   [    OUT_COUNT_W-1:0]                 out_credit_q;
+  logic                                                         b_take;
+  logic                   [        INDEX_W-1:0]                 tail_q;
+
+  // sum tree
+  side_t                                                        side_in;
+  term_t                  [          TERMS-1:0]                 terms_in;
+  term_t                  [          NODES-1:0]                 node_q;
+  half_t                  [          TERMS-2:0]                 half_q;
+  side_t                  [     SUM_CYCLES-1:0]                 side_q;
+  term_t                                                        total;
+  side_t                                                        total_side;
+  logic                                                         packets_saturate;
+  logic                                                         bytes_saturate;
+  record_t                                                      record_out;
+
+  // output
+  logic                                                         out_push;
+  logic                                                         out_pop;
+  logic                                                         out_full;
+  logic                                                         out_empty;
+  logic                   [    OUT_COUNT_W-1:0]                 out_count;
+  record_t                                                      out_head;
+  logic                                                         slot_free;
+  logic                   [           PAGE_W:0]                 page_sum;
+  logic                   [ADDR_W-HIGH_LSB-1:0]                 base_high_next_q;
+  logic                                                         bready_q;
+
+  // gap requests
+  logic                   [          LANES-1:0][GAP_WAIT_W-1:0] gap_wait_q;
+  logic                   [          LANES-1:0]                 gap_req_q;
+  logic                   [          LANES-1:0]                 gap_bank_q;
+
+  assign current_entry = flow_q[ENTRY_W-1:0];
+  assign flow_next = flow_q + 1'b1;
+  assign next_entry = current_entry + 1'b1;
+  assign buffer_empty = (entry_valid_q == '0);
+
+  // sweep requests
+  // each lane asks for the even bank of the flow first and then the odd one, and holds a
+  // request until it is taken. a flow under flush is skipped, and a request that was waiting
+  // for it is withdrawn.
+  assign skip = flush_open_q && (flush_flow_q == FLOW_W'(flow_q));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_request
+    logic even_done;
+    logic odd_done;
+
+    assign even_done = entry_requested_q[current_entry][2*lane];
+    assign odd_done = entry_requested_q[current_entry][2*lane+1];
+    assign sweep_req_valid[lane] = current_q && !skip && !(even_done && odd_done);
+    assign sweep_req[lane].bank = even_done;
+    assign sweep_req[lane].flow = FLOW_W'(flow_q);
+    assign accepted[2*lane] = sweep_req_valid[lane] && sweep_req_ready[lane] && !even_done;
+    assign accepted[2*lane+1] = sweep_req_valid[lane] && sweep_req_ready[lane] && even_done;
+  end
+
+  assign requested_next = entry_requested_q[current_entry] | accepted;
+  assign advance = current_q && (skip || (&requested_next));
+  assign pass_last = (flow_q == LAST_FLOW) || (sweep_period == '0);
+  assign pass_start = !pass_q && enable && init_done && (sweep_period != '0) && (timer_q == '0)
+      && buffer_empty;
+
+  // an entry is taken for the next flow in the cycle the current one is done, so that a flow
+  // can start every cycle while the banks keep up
+  always_comb begin
+    allocate = 1'b0;
+    allocate_entry = current_entry;
+    if (pass_start) begin
+      allocate = 1'b1;
+      allocate_entry = '0;
+    end else if (advance) begin
+      allocate = !pass_last && !entry_valid_q[next_entry];
+      allocate_entry = next_entry;
+    end else if (pass_q && !current_q) begin
+      allocate = !entry_valid_q[current_entry];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_q    <= 1'b0;
+      flow_q    <= '0;
+      current_q <= 1'b0;
+      timer_q   <= '0;
+    end else begin
+      if (pass_start) begin
+        pass_q    <= 1'b1;
+        flow_q    <= '0;
+        current_q <= 1'b1;
+        timer_q   <= sweep_period - 1'b1;
+      end else begin
+        if (timer_q != '0) begin
+          timer_q <= timer_q - 1'b1;
+        end
+        if (advance) begin
+          flow_q <= pass_last ? '0 : flow_next;
+          pass_q <= !pass_last;
+          current_q <= allocate;
+        end else if (allocate) begin
+          current_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // responses
+  // a response of the flow under flush goes to the flush, whether it was asked for before the
+  // flush opened or in its first cycle
+  assign flush_match_flow = flush_open_q ? flush_flow_q : flush_open_flow;
+  assign flush_matching   = flush_open_q || flush_opens;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_response
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      localparam int unsigned SOURCE = 2 * lane + bank;
+      assign response[SOURCE] = sweep_rsp_valid[lane] && (sweep_rsp[lane].bank == 1'(bank));
+      assign response_counts[SOURCE] = sweep_rsp[lane].counts;
+      assign response_entry[SOURCE] = sweep_rsp[lane].flow[ENTRY_W-1:0];
+      assign response_to_flush[SOURCE] = response[SOURCE] && flush_matching
+          && (sweep_rsp[lane].flow == flush_match_flow);
+    end
+  end
+
+  // flush arrival
+  // the flush opens when its operation reaches the counters of either lane, and the other
+  // lane's arrival must name the same flow
+  assign flush_arrival = flush_busy & ~flush_busy_q;
+  assign flush_opens = !flush_open_q && (|flush_arrival);
+  assign flush_open_flow = flush_arrival[0] ? flush_flow[0] : flush_flow[1];
+
+  // the entry of the flush's flow is taken over unless it leaves for the ring in this cycle,
+  // in which case it counts as issued
+  assign absorb_entry = flush_open_flow[ENTRY_W-1:0];
+  assign absorb = flush_opens && entry_valid_q[absorb_entry] && !entry_cancelled_q[absorb_entry]
+      && (entry_flow_q[absorb_entry] == flush_open_flow)
+      && !(record_push && head == absorb_entry);
+
+  // gather entries
+  assign head = head_q;
+  assign head_complete = entry_valid_q[head] && (entry_cancelled_q[head]
+      || (entry_closed_q[head] && entry_got_q[head] == entry_requested_q[head]));
+  assign record_push = head_complete && !entry_cancelled_q[head] && entry_record_q[head]
+      && ring_room && (out_credit_q != '0) && !flush_push;
+  assign head_retire = head_complete && (entry_cancelled_q[head] || !entry_record_q[head]
+      || record_push);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q     <= '0;
+      entry_flow_q      <= '0;
+      entry_closed_q    <= '0;
+      entry_cancelled_q <= '0;
+      entry_record_q    <= '0;
+      entry_requested_q <= '0;
+      entry_got_q       <= '0;
+      head_q            <= '0;
+    end else begin
+      if (pass_start) begin
+        head_q <= '0;
+      end else if (head_retire) begin
+        head_q <= head_q + 1'b1;
+      end
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (allocate && allocate_entry == ENTRY_W'(entry)) begin
+          entry_valid_q[entry]     <= 1'b1;
+          entry_flow_q[entry]      <= pass_start ? '0 : FLOW_W'(advance ? flow_next : flow_q);
+          entry_closed_q[entry]    <= 1'b0;
+          entry_cancelled_q[entry] <= 1'b0;
+          entry_record_q[entry]    <= 1'b0;
+          entry_requested_q[entry] <= '0;
+          entry_got_q[entry]       <= '0;
+        end else begin
+          if (head_retire && head == ENTRY_W'(entry)) begin
+            entry_valid_q[entry] <= 1'b0;
+          end
+          if (current_entry == ENTRY_W'(entry)) begin
+            entry_requested_q[entry] <= requested_next;
+            if (advance) begin
+              entry_closed_q[entry] <= 1'b1;
+              if (skip) begin
+                entry_cancelled_q[entry] <= 1'b1;
+              end
+            end
+          end
+          if (absorb && absorb_entry == ENTRY_W'(entry)) begin
+            entry_cancelled_q[entry] <= 1'b1;
+          end
+          for (int unsigned source = 0; source < BANKS; source++) begin
+            if (response[source] && !response_to_flush[source]
+                && response_entry[source] == ENTRY_W'(entry)) begin
+              entry_got_q[entry][source] <= 1'b1;
+              if (response_counts[source].packets != '0 || response_counts[source].error) begin
+                entry_record_q[entry] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < BANKS; source++) begin
+      if (response[source] && !response_to_flush[source]) begin
+        entry_counts_q[response_entry[source]][source] <= response_counts[source];
+      end
+    end
+  end
+
+  // flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_busy_q          <= '0;
+      flush_open_q          <= 1'b0;
+      flush_flow_q          <= '0;
+      flush_lane_done_q     <= '0;
+      flush_lane_counts_q   <= '0;
+      flush_pending_q       <= '0;
+      flush_got_q           <= '0;
+      flush_counts_q        <= '0;
+      flush_summing_q       <= 1'b0;
+      flush_result_q        <= 1'b0;
+      flush_result_counts_q <= '0;
+      flush_wait_q          <= '0;
+    end else begin
+      flush_busy_q <= flush_busy;
+
+      if (flush_opens) begin
+        flush_open_q <= 1'b1;
+        flush_flow_q <= flush_open_flow;
+        flush_wait_q <= inflight_q + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
+      end else if (b_take && flush_wait_q != '0) begin
+        flush_wait_q <= flush_wait_q - 1'b1;
+      end
+
+      for (int unsigned source = 0; source < BANKS; source++) begin
+        if (response_to_flush[source]) begin
+          flush_got_q[source] <= 1'b1;
+          flush_counts_q[source] <= response_counts[source];
+          flush_pending_q[source] <= 1'b0;
+        end else if (absorb) begin
+          flush_got_q[source] <= entry_got_q[absorb_entry][source];
+          flush_counts_q[source] <= entry_counts_q[absorb_entry][source];
+          flush_pending_q[source] <= entry_requested_q[absorb_entry][source]
+              && !entry_got_q[absorb_entry][source];
+        end
+        if (flush_opens && accepted[source] && current_entry == absorb_entry
+            && FLOW_W'(flow_q) == flush_open_flow) begin
+          flush_pending_q[source] <= 1'b1;
+        end
+      end
+
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (flush_rsp_valid[lane]) begin
+          flush_lane_done_q[lane]   <= 1'b1;
+          flush_lane_counts_q[lane] <= flush_rsp[lane];
+        end
+      end
+
+      if (flush_push) begin
+        flush_summing_q <= 1'b1;
+      end
+      if (total_side.valid && total_side.flush) begin
+        flush_result_q <= 1'b1;
+        flush_result_counts_q <= '{
+            error: record_out.error,
+            packets: record_out.packets,
+            bytes: record_out.bytes
+        };
+      end
+
+      if (flush_done) begin
+        flush_open_q      <= 1'b0;
+        flush_lane_done_q <= '0;
+        flush_got_q       <= '0;
+        flush_pending_q   <= '0;
+        flush_summing_q   <= 1'b0;
+        flush_result_q    <= 1'b0;
+      end
+    end
+  end
+
+  assign flush_push = flush_open_q && !flush_summing_q && (&flush_lane_done_q)
+      && (flush_pending_q == '0);
+  assign flush_done = flush_result_q && (flush_wait_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done_valid  <= 1'b0;
+      flush_done_counts <= '0;
+    end else begin
+      flush_done_valid <= flush_done;
+      if (flush_done) begin
+        flush_done_counts <= flush_result_counts_q;
+      end
+    end
+  end
+
+  // sum tree input
+  always_comb begin
+    side_in  = '0;
+    terms_in = '0;
+    if (flush_push) begin
+      side_in.valid = 1'b1;
+      side_in.flush = 1'b1;
+      side_in.flow  = flush_flow_q;
+      for (int unsigned source = 0; source < BANKS; source++) begin
+        if (flush_got_q[source]) begin
+          terms_in[source] = counts_term(flush_counts_q[source]);
+        end
+      end
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        terms_in[BANKS+lane] = flush_term(flush_lane_counts_q[lane]);
+      end
+    end else if (record_push) begin
+      side_in.valid = 1'b1;
+      side_in.flow  = entry_flow_q[head];
+      side_in.index = reserve_q;
+      side_in.phase = phase_q;
+      for (int unsigned source = 0; source < BANKS; source++) begin
+        if (entry_got_q[head][source]) begin
+          terms_in[source] = counts_term(entry_counts_q[head][source]);
+        end
+      end
+    end
+  end
+
+  // sum tree
+  // each level adds the low byte halves and the packets in one cycle and the high byte halves
+  // with the carry in the next, so no adder is wider than 35 bits
+  always_ff @(posedge clk) begin
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      node_q[term] <= terms_in[term];
+    end
+    for (int unsigned node = TERMS; node < NODES; node++) begin
+      half_q[node-TERMS] <= sum_low(node_q[2*(node-TERMS)], node_q[2*(node-TERMS)+1]);
+      node_q[node] <= sum_high(half_q[node-TERMS]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_q <= '0;
+    end else begin
+      side_q[0] <= side_in;
+      for (int unsigned stage = 1; stage < SUM_CYCLES; stage++) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  assign total = node_q[NODES-1];
+  assign total_side = side_q[SUM_CYCLES-1];
+
+  // saturation
+  assign packets_saturate = (total.packets[PACKETS_W-1:32] != '0);
+  assign bytes_saturate = (total.bytes[BYTES_W-1:64] != '0);
+
+  always_comb begin
+    record_out.index = total_side.index;
+    record_out.phase = total_side.phase;
+    record_out.flow = total_side.flow;
+    record_out.error = total.error || packets_saturate || bytes_saturate;
+    record_out.packets = packets_saturate ? '1 : total.packets[31:0];
+    record_out.bytes = bytes_saturate ? '1 : total.bytes[63:0];
+    record_out.stamp = total.has ? total.stamp : '0;
+  end
+
+  // ring
+  // an index is reserved when a record enters the sum tree, so a record in the tree or in the
+  // output queue already has its place in the ring
+  assign reserve_next = (reserve_q + 1'b1) & ring_mask_q;
+  assign ring_room = (reserve_next != exp_head);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_mask_q  <= '0;
+      reserve_q    <= '0;
+      phase_q      <= 1'b1;
+      inflight_q   <= '0;
+      out_credit_q <= OUT_COUNT_W'(OUT_DEPTH);
+      tail_q       <= '0;
+    end else begin
+      ring_mask_q <= ~({INDEX_W{1'b1}} << exp_size_log2);
+      if (record_push) begin
+        reserve_q <= reserve_next;
+        if (reserve_next == '0) begin
+          phase_q <= !phase_q;
+        end
+      end
+      inflight_q   <= inflight_q + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
+      out_credit_q <= out_credit_q - OUT_COUNT_W'(record_push) + OUT_COUNT_W'(out_pop);
+      if (b_take) begin
+        tail_q <= (tail_q + 1'b1) & ring_mask_q;
+      end
+    end
+  end
+
+  // output queue
+  assign out_push = total_side.valid && !total_side.flush;
+
+  ery_fifo #(
+      .T    (record_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_push),
+      .push_data(record_out),
+      .full     (out_full),
+      .pop      (out_pop),
+      .pop_data (out_head),
+      .empty    (out_empty),
+      .count    (out_count)
+  );
+
+  // record write
+  assign slot_free = (!m_awvalid || m_awready) && (!m_wvalid || m_wready);
+  assign out_pop = !out_empty && slot_free;
+
+  assign page_sum = {1'b0, exp_base[HIGH_LSB-1:PAGE_SHIFT]}
+      + {1'b0, out_head.index[INDEX_W-1:PAGE_ENTRIES_W]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_high_next_q <= '0;
+    end else begin
+      base_high_next_q <= exp_base[ADDR_W-1:HIGH_LSB] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_awvalid <= 1'b0;
+      m_wvalid  <= 1'b0;
+    end else begin
+      if (out_pop) begin
+        m_awvalid <= 1'b1;
+      end else if (m_awready) begin
+        m_awvalid <= 1'b0;
+      end
+      if (out_pop) begin
+        m_wvalid <= 1'b1;
+      end else if (m_wready) begin
+        m_wvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      m_aw <= '{
+          id: ery_pkg::AXI_ID_EXPORT,
+          addr: {
+            page_sum[PAGE_W] ? base_high_next_q : exp_base[ADDR_W-1:HIGH_LSB],
+            page_sum[PAGE_W-1:0],
+            out_head.index[PAGE_ENTRIES_W-1:0],
+            RECORD_SHIFT'(0)
+          },
+          len: 8'd0,
+          size: 3'(RECORD_SHIFT),
+          burst: 2'b01,
+          lock: 1'b0,
+          cache: 4'b0011,
+          prot: 3'b000
+      };
+      m_w <= '{
+          data: {
+            96'd0,
+            out_head.stamp,
+            out_head.bytes,
+            out_head.packets,
+            out_head.phase,
+            14'd0,
+            out_head.error,
+            out_head.flow
+          },
+          strb: '1,
+          last: 1'b1
+      };
+    end
+  end
+
+  // write responses
+  // export writes return in order on their own ID, and the response code is not acted on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+      record_written <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+      record_written <= b_take;
+    end
+  end
+
+  assign m_bready = bready_q;
+  assign b_take = m_bvalid && bready_q;
+  assign exp_tail = tail_q;
+  assign idle = !pass_q && buffer_empty && (inflight_q == '0);
+
+  // gap requests
+  // a lane asks admission for an empty slot of the bank it waits for once it has waited
+  // GAP_WAIT cycles, a waiting flush clear ahead of the sweep. the wait restarts at the grant,
+  // and GAP_WAIT is longer than the grant takes to reach the counters.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_gap
+    logic waiting;
+    logic served;
+    logic wanted_bank;
+
+    assign waiting = flush_gap_req[lane] || (sweep_req_valid[lane] && !sweep_req_ready[lane]);
+    assign served = sweep_req_valid[lane] && sweep_req_ready[lane] && !flush_gap_req[lane];
+    assign wanted_bank = flush_gap_req[lane] ? flush_gap_bank[lane] : sweep_req[lane].bank;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gap_wait_q[lane] <= '0;
+        gap_req_q[lane]  <= 1'b0;
+        gap_bank_q[lane] <= 1'b0;
+      end else begin
+        if (gap_grant[lane] || !waiting || served) begin
+          gap_wait_q[lane] <= '0;
+        end else if (gap_wait_q[lane] != GAP_WAIT_W'(GAP_WAIT)) begin
+          gap_wait_q[lane] <= gap_wait_q[lane] + 1'b1;
+        end
+        if (gap_grant[lane]) begin
+          gap_req_q[lane] <= 1'b0;
+        end else if (!gap_req_q[lane] && waiting && gap_wait_q[lane] == GAP_WAIT_W'(GAP_WAIT)) begin
+          gap_req_q[lane]  <= 1'b1;
+          gap_bank_q[lane] <= wanted_bank;
+        end
+      end
+    end
+  end
+
+  assign gap_req  = gap_req_q;
+  assign gap_bank = gap_bank_q;
+
+  logic unused_export;
+  assign unused_export = ^{out_full, out_count, m_b, exp_base[PAGE_SHIFT-1:0]};
+
+`ifndef SYNTHESIS
+  record_only_into_free_ring_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> ring_room);
+
+  output_queue_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full);
+
+  one_flush_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_open_q && (|flush_arrival) |-> flush_open_flow == flush_flow_q);
+
+  flush_result_only_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_push |-> !record_push && flush_open_q);
+
+  for (genvar source = 0; source < BANKS; source++) begin : g_response_checks
+    response_finds_its_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        response[source] && !response_to_flush[source]
+        |-> entry_valid_q[response_entry[source]]
+            && entry_requested_q[response_entry[source]][source]
+            && !entry_got_q[response_entry[source]][source]
+            && entry_flow_q[response_entry[source]] == sweep_rsp[source/2].flow);
+
+    flush_response_was_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        response_to_flush[source] && flush_open_q |-> flush_pending_q[source]);
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_request_checks
+    sweep_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_req_valid[lane] && !sweep_req_ready[lane] && !flush_opens
+        |=> sweep_req_valid[lane] && $stable(
+        sweep_req[lane]
+    ));
+
+    gap_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gap_req[lane] && !gap_grant[lane] |=> gap_req[lane] && $stable(
+        gap_bank[lane]
+    ));
+  end
+
+  flush_wait_covers_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q <= inflight_q);
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_awvalid && !m_awready |=> m_awvalid && $stable(
+      m_aw
+  ));
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_wvalid && !m_wready |=> m_wvalid && $stable(
+      m_w
+  ));
+`endif
+
+endmodule
