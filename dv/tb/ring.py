@@ -9,6 +9,7 @@ from .bench import Agent
 CMD_BYTES = 64
 CPL_BYTES = 16
 OPCODE_OVF_MASK = 0x04
+OPCODE_FLUSH = 0x08
 
 
 @dataclass
@@ -66,6 +67,8 @@ class RingDriver(Agent):
         self.seq = 0
         self.history = []
         self.on_complete = None
+        # a bench that models the flow counters takes the counts of every flush completion
+        self.on_counts = None
         self.enabled = False
         self._reset_state()
         mem.read_checks.append(self._check_fetch)
@@ -239,7 +242,9 @@ class RingDriver(Agent):
                 if self.strict_status:
                     self.fail(message)
                 self.status_mismatches.append(message)
-            if any(entry[4:]):
+            if self.on_counts is not None and opcode == OPCODE_FLUSH and status == 0:
+                self.on_counts(expected, entry)
+            elif any(entry[4:]):
                 self.fail(f"{where}: packets and bytes fields are not zero")
             expected.completed = self.bench.cycle
             self.completed += 1
