@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full cmd_parse leaf_stage stats export
+SUITES := top top_full protect stats_top cmd_parse leaf_stage stats export
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -15,6 +15,16 @@ top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
 top_full_PARAMS := SIZE=0
 top_full_RANDOM_INIT := ery_pce_top
+
+protect_MODULE := dv.tests.test_protect
+protect_TOPLEVEL := ery_pce_top
+protect_PARAMS := SIZE=1
+protect_RANDOM_INIT := ery_pce_top
+
+stats_top_MODULE := dv.tests.test_stats_top
+stats_top_TOPLEVEL := ery_pce_top
+stats_top_PARAMS := SIZE=1
+stats_top_RANDOM_INIT := ery_pce_top
 
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb

@@ -1,0 +1,481 @@
+import random
+
+import pyuvm
+
+from dv.gen.keys import key_in_rule
+from dv.model import Key, Lengths, Rule, flush, slot_write
+from dv.model.stats import EXP_TAIL, SWEEP_PERIOD, flush_positions
+from dv.tb.axil import RegAccess
+from dv.tb.export_ring import AXI_ID_EXPORT
+from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_sweep
+
+CLOCK_HZ = 575e6
+FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
+SPREAD = [5 + 64 * index for index in range(16)]
+
+
+def push_keys(env, lane, rules, count, rng):
+    keys = FlowKeys(rules)
+    for _ in range(count):
+        env.sources[lane].push(*keys(rng))
+
+
+def record_count(env, flow, since=0):
+    return sum(1 for cycle, record in env.export.records if record.flow == flow and cycle >= since)
+
+
+# keeps `depth` table writes to the spare tree outstanding, row indices 10 and up
+class SpareWrites:
+    def __init__(self, env, depth=40):
+        self.env = env
+        self.depth = depth
+        self.index = 0
+
+    def top_up(self):
+        room = self.depth - self.env.ring.outstanding
+        commands = []
+        for _ in range(max(0, room)):
+            i = self.index
+            commands.append(slot_write(self.env.cfg.spare, 10 + (i // 8) % 16, i % 8,
+                                       Rule(i % 64 + 100, Key(), Lengths())))
+            self.index += 1
+        if commands:
+            self.env.submit(commands)
+
+
+@pyuvm.test()
+class CounterInvariantTest(ExtTest):
+    """Hits on one flow in every cycle of both lanes while the sweep runs and flushes are issued: every hit
+    is in exactly one export record or flush completion."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 7
+        env.keys([tree.rule(flow)], rate=1.0)
+        for _ in range(3):
+            await bench.wait(1500)
+            await env.run_commands([flush(flow)], limit=10_000)
+        await bench.wait(1500)
+        await env.final_drain(slack=64)
+        hits = env.stats.hit_count(flow)
+        records = record_count(env, flow)
+        self.logger.info("measured: %d hits on flow %d, %d export records, %d flush completions",
+                         hits, flow, records, len(env.flush_log))
+        bench.check(hits > 8000, f"only {hits} hits on flow {flow}")
+        bench.check(records > 0, "the sweep exported nothing under saturated hits")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class SweepHitTest(ExtTest):
+    """Both lanes hit one flow in every cycle while the sweep reads and clears it. The sweep passes are
+    timed from the records of a marker flow, and the flow is hit from just before the pass reaches it."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        period = 6000
+        await env.setup(sweep=period, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        marker, flow = 1, 3
+        env.keys([tree.rule(marker)], rate=0.02, lanes=(0,))
+        await bench.wait_until(lambda: record_count(env, marker) >= 2, 3 * period, "two passes of the sweep")
+        starts = [cycle for cycle, record in env.export.records if record.flow == marker]
+        interval = starts[-1] - starts[-2]
+        self.logger.info("measured: sweep passes %d cycles apart with SWEEP_PERIOD %d", interval, period)
+        await bench.wait_until(lambda: bench.cycle >= starts[-1] + interval - 300, interval, "the next pass")
+
+        start = bench.cycle
+        before = record_count(env, flow)
+        env.keys([tree.rule(flow)], rate=1.0)
+        await bench.wait_until(lambda: record_count(env, flow) > before, 8000, f"a record of flow {flow}")
+        arrival = next(cycle for cycle, record in env.export.records[::-1] if record.flow == flow)
+        end = max(start + 1, arrival - env.latency)
+        both = all(source.accepted_between(start, end) * 8 >= 7 * (end - start) for source in env.sources)
+        sample_sweep(both)
+        self.logger.info("record of flow %d after %d cycles of hits, both lanes saturated: %s",
+                         flow, arrival - start, both)
+        bench.check(both, f"the record of flow {flow} came {arrival - start} cycles after its hits began, "
+                          "not while both lanes hit it in every cycle")
+        await bench.wait(500)
+        await env.final_drain(slack=64)
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class CounterForwardTest(ExtTest):
+    """A key hitting one flow in every cycle of one lane: the records and the flush add up to every key."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(sweep=1, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 2
+        count = 3000
+        push_keys(env, 0, [tree.rule(flow)], count, rng)
+        await env.final_drain(slack=64)
+        hits, out = env.stats.totals(flow)
+        bench.check(hits.packets == count and out.packets == count,
+                    f"{count} keys on flow {flow}, {hits.packets} hits, {out.packets} packets exported and flushed")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class CounterForwardDeepTest(ExtTest):
+    """Hits on A, B and A in consecutive read phases of one bank, with a third flow in the other bank."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed + 5)
+        await env.setup(sweep=1, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        first, second, other = (tree.rule(flow) for flow in (6, 9, 14))
+        for lane in (0, 1):
+            for index in range(2000):
+                rule = rng.choice((first, second)) if index % 2 == 0 else other
+                length = 64 if rng.random() < 0.3 else rng.randint(64, 9600)
+                env.sources[lane].push(key_in_rule(rule, rng), length)
+        await env.final_drain(slack=64)
+        for flow in (6, 9, 14):
+            hits, out = env.stats.totals(flow)
+            bench.check(hits.pair() == out.pair(), f"flow {flow}: {hits.pair()} hit, {out.pair()} counted")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FlushHitTest(ExtTest):
+    """Hits on a flow in the slots just ahead of its FLUSH go to that flush and those behind to the next,
+    with the sweep stopped so that each completion must match exactly."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup()
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 12
+        env.keys([tree.rule(flow), tree.rule(3)], rate=1.0)
+        for _ in range(4):
+            await bench.wait(700)
+            await env.run_commands([flush(flow)], limit=10_000)
+        await env.final_drain()
+        bench.check(not env.export.records, f"{len(env.export.records)} records written with the sweep stopped")
+        positions = flush_positions(env.host.model.tokens)[flow]
+        uses = env.stats.uses(flow, {flow: positions})
+        self.logger.info("flushes at tokens %s carried %s packets", positions, [u[2].packets for u in uses])
+        bench.check(all(u[2].packets for u in uses[:4]), "a flush under saturated hits carried no packet")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FlowReuseTest(ExtTest):
+    """Hits, delete, flush, a new rule under the same flow index and more hits: the flush returns the old
+    counts and the records after it only the new ones."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 9
+        others = [tree.rule(1), tree.rule(14)]
+        env.keys([tree.rule(flow)] + others, rate=0.5)
+        await bench.wait(2000)
+
+        env.keys(others, rate=0.5)
+        await bench.wait(2 * env.latency)
+        await env.load([tree.delete(flow)])
+        await env.run_commands([flush(flow)])
+        done = env.flush_log[-1][1]
+        await env.load([tree.add(flow, quarter=3)])
+        env.keys([tree.rule(flow)] + others, rate=0.5)
+        await bench.wait(2000)
+        await env.final_drain()
+
+        uses = env.stats.uses(flow, flush_positions(env.host.model.tokens))
+        after = [record for cycle, record in env.export.records if record.flow == flow and cycle > done]
+        self.logger.info("flow %d: first use %d hits, flush %d packets; second use %d hits, %d records after "
+                         "the flush", flow, uses[0][0].packets, uses[0][2].packets, uses[1][0].packets, len(after))
+        bench.check(uses[0][0].packets and uses[1][0].packets, "a use of the flow saw no hit")
+        await env.check_final_stamp()
+
+
+# Fills the export ring with records of 28 flows while the host takes none, leaving room for exactly
+# 28, then hits those flows once each and `flow` a few times. The sweep writes the 28 records and must
+# then hold the record of `flow`, which comes next in its order.
+async def hold_record(test, env):
+    bench = env.bench
+    rng = random.Random(env.seed + 9)
+    await env.setup(sweep=1)
+    tree = PortTree(0, base_row=4)
+    fillers = list(range(1, 29))
+    flow = 29
+    await env.install(tree, fillers + [flow])
+    export = env.export
+    export.hold = True
+
+    rounds = 0
+    round_time = 2000
+    while True:
+        free = export.size - 1 - export.backlog
+        if free <= len(fillers):
+            break
+        count = min(len(fillers), free - len(fillers))
+        target = export.written + count
+        for rule in [tree.rule(f) for f in fillers[:count]]:
+            env.sources[0].push(key_in_rule(rule, rng), 64)
+        round_time = await bench.wait_until(lambda: export.written >= target, 20_000, "records of one round")
+        rounds += 1
+
+    target = export.written + free
+    for f in fillers[:free]:
+        env.sources[0].push(key_in_rule(tree.rule(f), rng), 64)
+    push_keys(env, 0, [tree.rule(flow)], 4, rng)
+    push_keys(env, 1, [tree.rule(flow)], 4, rng)
+    await bench.wait_until(lambda: export.written >= target, 20_000, "the records that fill the ring")
+    await bench.wait(max(2000, 2 * round_time))
+    bench.check(export.full, f"export ring not full: {export.backlog} records held of {export.size}")
+    tail = await env.regs.read(EXP_TAIL)
+    bench.check(tail == export.write_index, f"EXP_TAIL reads {tail}, {export.write_index} records were written")
+    bench.check(record_count(env, flow) == 0,
+                f"flow {flow} was exported before the ring filled, so the sweep holds no record of it")
+    test.logger.info("ring filled in %d rounds, %d records written", rounds, export.written)
+    return tree, flow
+
+
+@pyuvm.test()
+class FlushHeldRecordTest(ExtTest):
+    """FLUSH of a flow whose record the sweep holds while the export ring is full: the completion carries
+    the held counts, and no record of the old use appears once the ring is freed."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        tree, flow = await hold_record(self, env)
+        await env.run_commands([flush(flow)], limit=10_000)
+        _, done, packets, length = env.flush_log[-1]
+        bench.check(packets == 8, f"flush of flow {flow} carried {packets} packets, 8 keys hit it")
+
+        env.export.hold = False
+        await bench.wait(4000)
+        late = [cycle for cycle, record in env.export.records if record.flow == flow]
+        bench.check(not late, f"records of flow {flow} written in cycles {late} after its flush in cycle {done}")
+        await env.final_drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FlushIssuedRecordTest(ExtTest):
+    """FLUSH of a flow whose record write was issued and waits for a slow response: the completion comes
+    after that response, and the record and the flush add up to the hits."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        tree, flow = await hold_record(self, env)
+        env.mem.write_latency = 600
+        env.export.release(1)
+        await bench.wait_until(lambda: record_count(env, flow) == 1, 2000, f"the record of flow {flow}")
+        env.submit([flush(flow)])
+        await env.wait_commands(limit=10_000)
+        env.mem.write_latency = 8
+
+        position = next(index for index, (cycle, record) in enumerate(env.export.records) if record.flow == flow)
+        await bench.wait_until(lambda: len(env.writes.responses[AXI_ID_EXPORT]) > position, 2000,
+                               "the response of the record write")
+        response = env.writes.responses[AXI_ID_EXPORT][position]
+        _, done, packets, _ = env.flush_log[-1]
+        record = env.export.records[position][1]
+        self.logger.info("record of %d packets, response in cycle %d, flush of %d packets completed in cycle %d",
+                         record.packets, response, packets, done)
+        bench.check(done > response, f"flush completed in cycle {done}, before the record's response in "
+                                     f"cycle {response}")
+        bench.check(record.packets + packets == 8, f"record {record.packets} and flush {packets} packets, 8 hits")
+        env.export.hold = False
+        await env.final_drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class SweepProgressTest(ExtTest):
+    """Hits in every cycle of both lanes and a full command ring: every flow hit is still exported, and
+    the time of one sweep pass is measured."""
+
+    budget = 70_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, SPREAD)
+        writes = SpareWrites(env)
+        env.keys([tree.rule(flow) for flow in SPREAD], rate=1.0)
+        await bench.wait(200)
+        start = bench.cycle
+        accepted = [source.stats.accepted for source in env.sources]
+        first = {}
+        while len(first) < len(SPREAD) and bench.cycle - start < 60_000:
+            writes.top_up()
+            await bench.wait(32)
+            for cycle, record in env.export.records[-64:]:
+                if cycle >= start and record.flow not in first:
+                    first[record.flow] = cycle
+        window = bench.cycle - start
+        keys = [source.stats.accepted - before for source, before in zip(env.sources, accepted)]
+        missing = sorted(set(SPREAD) - set(first))
+        bench.check(not missing, f"flows {missing} not exported in {window} cycles of saturated hits")
+
+        order = sorted(first, key=first.get)
+        span = sum((b - a) % env.cfg.flows for a, b in zip(order, order[1:]))
+        per_flow = (first[order[-1]] - first[order[0]]) / max(1, span)
+        self.logger.info("measured: one sweep pass takes about %d cycles at the reduced size (%d flows) under "
+                         "saturated hits and updates, MAINT_SHARE 2; at %.1f cycles per flow the full size "
+                         "(65,536 flows) takes %d cycles, %.2f ms at 575 MHz; keys per cycle %s",
+                         per_flow * env.cfg.flows, env.cfg.flows, per_flow, per_flow * 65536,
+                         per_flow * 65536 / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
+        for lane, count in enumerate(keys):
+            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
+        await env.wait_commands(limit=20_000)
+        await env.final_drain(slack=64)
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class ExportFullTest(ExtTest):
+    """The export ring held full for a long stretch under hits, then drained: no count lost and no record
+    written twice or into a full ring."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1)
+        first = PortTree(0, base_row=4)
+        second = PortTree(1, base_row=8)
+        await env.install(first, list(range(1, 29)))
+        await env.install(second, list(range(101, 129)))
+        rules = [first.rule(f) for f in range(1, 29)] + [second.rule(f) for f in range(101, 129)]
+        env.export.hold = True
+        env.keys(rules, rate=0.5)
+        full_since = None
+        start = bench.cycle
+        while bench.cycle - start < 12_000:
+            await bench.wait(100)
+            if env.export.full and full_since is None:
+                full_since = bench.cycle
+            if full_since is not None and bench.cycle - full_since >= 3000:
+                break
+        bench.check(full_since is not None, "the export ring never filled")
+        self.logger.info("ring full from cycle %d to %d", full_since, bench.cycle)
+        env.export.hold = False
+        await bench.wait(1500)
+        await env.final_drain(slack=64)
+        tail = await env.regs.read(EXP_TAIL)
+        bench.check(tail == env.export.write_index, f"EXP_TAIL reads {tail}, expected {env.export.write_index}")
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class SweepResetTest(ExtTest):
+    """Reset while the sweep exports under traffic, with register accesses, a doorbell and keys in the
+    first cycle after it, then counts that start again from zero."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        rules = [tree.rule(flow) for flow in FLOWS]
+        env.keys(rules, rate=0.5)
+        await bench.wait(1500)
+        bench.check(env.export.written > 0, "no record before the reset")
+
+        reset_start, release, released = bench.schedule_reset(12)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
+        env.ring.prepare()
+        env.export._reset_state()
+        env.mem.write(env.export.base, bytes(env.export.size * 32))
+        reads = [env.regs.post(RegAccess(False, addr, start=release)) for addr in (EXP_TAIL, SWEEP_PERIOD)]
+        for access in env.export.configure_accesses():
+            access.start = release
+            env.regs.post(access)
+        setup = [env.regs.post(access) for access in env.ring.configure_accesses(start=release)]
+        await released.wait()
+        env.ring.enabled = True
+        env.export.enabled = True
+        env.submit(tree.node_commands() + [slot_write(0, row, slot, rule) for rule, row, slot in tree.rules.values()])
+        for access in reads + setup:
+            await access.done.wait()
+        values = [access.data for access in reads]
+        bench.check(values == [0, 0], f"EXP_TAIL and SWEEP_PERIOD read {values} in the first cycles after reset")
+        bench.check(reads[0].issued == release, f"first register access issued in cycle {reads[0].issued}")
+        early = [cycle for cycle in env.writes.issued[AXI_ID_EXPORT] if reset_start <= cycle <= setup[-1].done_cycle]
+        bench.check(not early, f"export writes in cycles {early}, before the sweep was set up again")
+
+        await env.wait_init()
+        await env.regs.write(SWEEP_PERIOD, 1)
+        await bench.wait(2500)
+        await env.final_drain(slack=64)
+        bench.check(env.export.written > 0, "no record after the reset")
+        await env.check_final_stamp()
+
+
+# The flush of a flow with both outputs stalled, then with one, and hits on the flow in each result
+# buffer: the completion comes only once those results are accepted.
+@pyuvm.test()
+class FlushStallTest(ExtTest):
+    """FLUSH issued while the outputs hold hits on the flow: its completion waits for those results and
+    counts every hit among them."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup()
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 6
+        for stalled in ((0, 1), (1,)):
+            env.keys([tree.rule(flow), tree.rule(1)], rate=1.0)
+            await bench.wait(200)
+            stall_start = bench.cycle + 4
+            for lane in stalled:
+                env.monitors[lane].pattern.stall(stall_start, 300)
+            await bench.wait(60)
+            await env.run_commands([tree.delete(flow), flush(flow)], limit=5000)
+            _, done, packets, _ = env.flush_log[-1]
+            position = flush_positions(env.host.model.tokens)[flow][-1]
+            for lane in (0, 1):
+                ahead = [cycle for cycle, stamp in env.handshakes[lane] if stamp <= position]
+                bench.check(ahead and max(ahead) < done,
+                            f"lanes {stalled} stalled: flush completed in cycle {done}, lane {lane} accepted a "
+                            f"result ahead of it in cycle {max(ahead) if ahead else None}")
+            bench.check(done > stall_start + 300, f"flush completed in cycle {done}, inside the stall")
+            self.logger.info("lanes %s stalled: flush of %d packets completed %d cycles after the stall ended",
+                             stalled, packets, done - stall_start - 300)
+            await env.drain()
+            env.check_stats(drained=False)
+            await env.load([tree.add(flow)])
+        await env.final_drain()
+        await env.check_final_stamp()
