@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full protect stats_top cmd_parse leaf_stage stats export
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -15,6 +15,11 @@ top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
 top_full_PARAMS := SIZE=0
 top_full_RANDOM_INIT := ery_pce_top
+
+update_MODULE := dv.tests.test_update
+update_TOPLEVEL := ery_pce_top
+update_PARAMS := SIZE=1
+update_RANDOM_INIT := ery_pce_top
 
 protect_MODULE := dv.tests.test_protect
 protect_TOPLEVEL := ery_pce_top
@@ -45,6 +50,11 @@ export_MODULE := dv.unit.test_export
 export_TOPLEVEL := ery_export_tb
 export_PARAMS := SIZE=1
 export_SOURCES := dv/unit/ery_export_tb.sv
+
+ram_MODULE := dv.unit.test_ram
+ram_TOPLEVEL := ery_ram_tb
+ram_PARAMS := SIZE=1
+ram_SOURCES := dv/unit/ery_ram_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
