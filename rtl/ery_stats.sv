@@ -578,9 +578,16 @@ module ery_stats #(
   logic [31:0] model_return[5];
   logic [31:0] model_new[5];
   logic [31:0] model_count;
-  bit model_check_en = 1'b1;
+  logic model_check_en;
 
   assign model_count = model_packets[op_next.bank][op_next.flow[ADDR_W-1:0]];
+
+  // a testbench that writes rows through a backdoor turns the check off until the next reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_check_en <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

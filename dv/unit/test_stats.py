@@ -385,6 +385,8 @@ async def flush_second_bank(dut):
     # other flows in every slot hold the second clear back
     await bench.step(("flush", 9))
     other_bank = 1 - bench.bank_of(bench.cycle)
+    # a sweep of the waiting bank must come after the clear
+    bench.sweeps.append((other_bank, 9))
     for cycle in range(40):
         await bench.step(("hit", 10 + (cycle & 3), 60))
         if not read(dut.flush_gap_req) or read(dut.flush_gap_bank) != other_bank:
@@ -466,6 +468,21 @@ async def poison_and_correction(dut):
     for _ in range(4):
         await bench.step(("hit", 4, 10))
     await bench.audit([4])
+
+
+@cocotb.test()
+async def error_overwritten_in_flight(dut):
+    """An error planted in a row that is rewritten before any unforwarded read is never seen."""
+    bench = await bench_of(dut)
+    if bench.next_bank() != 0:
+        await bench.step()
+    for index in range(60):
+        if index == 30:
+            ram = bench.ram(0)
+            bench.backdoor.append(lambda: ram.write(12, COUNTER_CODE.inject(ram.read(12), [1, 2])))
+        await bench.step(("hit", 12, 100 + index))
+        await bench.step()
+    await bench.audit([12])
 
 
 @cocotb.test()
