@@ -343,6 +343,29 @@ class ExtEnv(EryEnv):
         await self.regs.write(elogmap.SCRUB_PERIOD, period)
 
 
+# Counter banks have no command path, so a test reaches them through the macro models of the bank RAMs.
+# The statistics unit of a lane is found by name below the top, as the instance that holds g_bank and
+# carries the lane's LANE parameter.
+def counter_banks(dut, lane, depth=4):
+    from cocotb.handle import HierarchyArrayObject, HierarchyObject
+
+    from dv.unit.test_stats import CounterRam
+
+    level = [dut]
+    for _ in range(depth):
+        below = []
+        for handle in level:
+            for child in handle:
+                if not isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+                    continue
+                if isinstance(child, HierarchyObject) and hasattr(child, "g_bank") and hasattr(child, "LANE") \
+                        and int(child.LANE.value) == lane:
+                    return [CounterRam(child.g_bank[bank].u_counters) for bank in (0, 1)]
+                below.append(child)
+        level = below
+    return []
+
+
 class ExtTest(EryTest):
     budget = 100_000
 

@@ -7,9 +7,12 @@ from dv.model import Key, Lengths, Rule, flush, slot_write
 from dv.model.stats import EXP_TAIL, SWEEP_PERIOD, flush_positions
 from dv.tb.axil import RegAccess
 from dv.tb.export_ring import AXI_ID_EXPORT
-from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_sweep
+from dv.model.elog import ECC_UNCORRECTED, LEVEL_COUNTER, SOURCE_STATS, Location
+from dv.model.secded import Secded
+from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, counter_banks, sample_sweep
 
 CLOCK_HZ = 575e6
+COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
 SPREAD = [5 + 64 * index for index in range(16)]
 
@@ -478,4 +481,56 @@ class FlushStallTest(ExtTest):
             env.check_stats(drained=False)
             await env.load([tree.add(flow)])
         await env.final_drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class CounterPoisonTest(ExtTest):
+    """A double-bit error in both counter rows of a flow in lane 0: the next record carries the error and
+    the counts since, later records are exact, and each bank's event is logged as uncorrectable."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(sweep=1)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 3
+        banks = counter_banks(env.dut, 0)
+        bench.check(len(banks) == 2, "the counter banks of lane 0 were not found below the top")
+
+        # the sweep is stopped while the rows are planted, so that no clear of the flow overwrites them
+        env.keys([tree.rule(flow)], rate=0.2)
+        await bench.wait(1000)
+        env.stop_keys()
+        await env.drain()
+        await env.regs.write(SWEEP_PERIOD, 0)
+        await env.run_commands([flush(flow)])
+        await bench.wait(3000)
+        for bank in banks:
+            bank.write(flow, COUNTER_CODE.inject(bank.read(flow), [10, 70]))
+        planted = bench.cycle
+        await env.regs.write(SWEEP_PERIOD, 1)
+
+        env.keys([tree.rule(flow)], rate=0.2)
+        await bench.wait_until(lambda: record_count(env, flow, planted) >= 1, 8000, "a record after the plant")
+        await bench.wait(3000)
+        await env.final_drain(slack=64)
+        records = [record for cycle, record in env.export.records if record.flow == flow and cycle >= planted]
+        self.logger.info("records of flow %d after the plant: %s", flow,
+                         [(record.packets, record.error) for record in records])
+        bench.check(records[0].error == 1, f"the first record after the plant has no error: {records[0]}")
+        bench.check(all(record.error == 0 for record in records[1:]),
+                    f"error bits {[record.error for record in records]}, only the first record may carry it")
+
+        uncorrected = await env.regs.read(ECC_UNCORRECTED)
+        entries, dropped = await env.read_log()
+        stats = [entry for entry in entries if entry.location.source == SOURCE_STATS]
+        expected = {Location(SOURCE_STATS, 1, 0, 0, LEVEL_COUNTER, bank, flow) for bank in (0, 1)}
+        seen = {entry.location for entry in stats}
+        bench.check(seen == expected, f"statistics log entries {[str(location) for location in seen]}")
+        events = sum(entry.count + 1 for entry in entries if entry.location.uncorrectable)
+        bench.check(uncorrected == events and not dropped,
+                    f"ECC_UNCORRECTED reads {uncorrected}, the log holds {events} events, {dropped} dropped")
         await env.check_final_stamp()
