@@ -47,22 +47,22 @@ First review
      - high
      - The scrubber compares the target of every token admitted between the scrub read and the scrub
        write with the row and drops the correction on a match.
-     - planned: single-bit error planted, token to the same row between scrub read and scrub write,
-       read-back of both lanes
+     - ``ScrubDuringReadTest``, ``ScrubBeforeWriteTest``
    * - 5
      - A double-bit error on a counter row is re-encoded with the next increment as good data, and the
        export reports a huge delta as an ordinary record.
      - high
      - The write stores the new increment with a sticky poison bit, the event is logged and the next
        export record carries an error status.
-     - planned: double-bit error planted in a counter row, hits, export record checked
+     - ``CounterPoisonTest``, which plants the error through the counter macro models because no command
+       writes a counter row
    * - 6
      - A lasting double error on a hot leaf row floods the error log and blinds the scrubber, so a
        single error at the same row index in another RAM is never corrected.
      - high
      - Scrub reads log every error and carry the first correctable codeword, and the log merges repeats
        of a recent location into a repeat count.
-     - planned: double error on a hot row and a single error at the same index elsewhere
+     - ``HotRowErrorTest``
    * - 7
      - A 16-bit token stamp wraps during a 1 ms output stall while the host rebuilds the spare, and the
        next key is placed before the tree-map swap.
@@ -74,7 +74,7 @@ First review
      - high
      - A flow flush token follows the delete through both lanes, reads and clears the flow's counters
        and returns the final counts in its completion.
-     - planned: hits, delete, flush, reinstall, hits, checked against the model
+     - ``FlowReuseTest``
    * - 9
      - With keys in every cycle and the token FIFO never empty, the reserved slot always goes to a
        token on the same parity, so one statistics bank never has an idle read phase and export and
@@ -82,7 +82,7 @@ First review
      - high
      - An overdue scrub or sweep request takes the reserved slot ahead of tokens, at most one reserved
        slot in M, and the reserved slot alternates parity.
-     - planned: saturated hits and updates with export progress and a planted single-bit error
+     - ``MaintenanceProgressTest``
    * - 10
      - A command path sized exactly at the write target cannot recover after a lane drains slowly, and
        overflow writes, which take two ring entries, halve the rate.
@@ -119,7 +119,7 @@ Second review
      - While a flush is open the sweep skips its flow. Deltas the sweep already holds are added to the
        flush sum and its record is cancelled. A record whose write was issued delays the flush completion
        until its response.
-     - planned: flush of a flow whose record waits on a full export ring
+     - ``FlushHeldRecordTest``, ``FlushIssuedRecordTest``
    * - 13
      - A batch of 32 overflow writes fills a 16-entry mask side FIFO. The parser stalls before the last
        command, the batch can never commit, and the command path hangs.
@@ -141,7 +141,7 @@ Second review
      - high
      - A statistics gap request names the parity it needs and is granted only in a reserved slot of that
        parity. Successive maintenance grants alternate parity.
-     - planned: saturated hits with an empty command ring and export progress checked
+     - ``SweepProgressTest``
 
 Testbench
 ---------

@@ -32,8 +32,9 @@ Suites
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
 given).
 
-The three top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
-``top_full_RANDOM_INIT`` and ``update_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
+``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT`` and ``stats_top_RANDOM_INIT`` to
+``ery_pce_top``, and the simulator gives every register of the top a random
 value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
 shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
 so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
@@ -57,6 +58,14 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_update.py``
+   * - ``protect``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_protect.py``
+   * - ``stats_top``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_stats_top.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -72,6 +81,16 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
 
 Existing tests
 --------------
+
+The ``protect`` and ``stats_top`` suites add three checks to those above. A key that reads a row with a
+single-bit error may get the error result or, once the scrubber has rewritten the row in its lane, the
+answer without the error, and after that never the error again for that codeword. Every hit counts one
+packet and its frame length towards the model's counters of its flow, and the host side of the export
+ring takes records by their phase bit and rejects any write out of index order, with partial strobes,
+with a wrong phase or into a full ring. Each test then flushes every flow it hit, and the records and
+flush completions of each use of a flow must add up to its hits. A record counts towards the use in which
+it reached host memory, or towards the next use when it arrived up to 64 cycles before the flush
+completion, which may be written a few cycles after the flush is done.
 
 The unit testbench of the parser plays the token FIFO and the completion writer. The unit testbench of
 the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
@@ -300,6 +319,132 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
      - the ten-rule example at full size on both lanes, with 40 flow rewrites while the keys run
      - configuration, model, the specification's limit
+   * - ``protect``
+     - ``ScrubSingleErrorTest``
+     - error results while a single-bit error sits in a node row and then in a rule-slot row, the right
+       answer once the scrubber has run, ECC_CORRECTED rising by one per lane, one scrub entry per lane
+     - injection in the write of a level-1 node and of a slot, keys of every flow at 0.5 per cycle in
+       both lanes, scrubber started after 400 cycles
+     - model, scrub rule
+   * - ``protect``
+     - ``LeafDoubleErrorLogTest``
+     - error results on a leaf row with a double-bit error, lookup entries with exact repeat counts,
+       scrub entries found on every pass, no correction, ECC_UNCORRECTED equal to the events logged, an
+       empty log after a clean rewrite
+     - two bits flipped in a rule's slot, keys in both lanes, scrubber running, then a rewrite
+     - model, error log model
+   * - ``protect``
+     - ``ScrubDuringReadTest``
+     - a rewrite admitted while the scrub read of its row is in flight cancels the correction, so no
+       key sees the old flow, and scrub findings exceed corrections
+     - a single-bit error planted in one slot and the slot rewritten with another flow one filler token
+       later, over and over for 5,000 cycles, keys on the slot at 0.1 per cycle
+     - model, scrub rule
+   * - ``protect``
+     - ``ScrubBeforeWriteTest``
+     - the same with the rewrite landing after the scrub read has returned and before the scrub write
+     - as above with three filler tokens, keys in every cycle of both lanes and MAINT_SHARE 2
+     - model, scrub rule
+   * - ``protect``
+     - ``ScrubOtherRowTest``
+     - writes to another row index leave the correction in place, ECC_CORRECTED 2, the other row
+       holding the last write
+     - a single-bit error in one slot and a write to a slot of another row index every few cycles
+     - model
+   * - ``protect``
+     - ``HotRowErrorTest``
+     - at most six log entries for a double error read in every cycle and a single error at the same
+       row index in another tree, exact lookup repeat counts, the single error corrected in both lanes
+     - keys in every cycle of both lanes on the hot row for 6,000 cycles, scrubber with MAINT_SHARE 2,
+       then a key path to the corrected row
+     - model, error log model
+   * - ``protect``
+     - ``MaintenanceProgressTest``
+     - export records and a scrub correction under saturated hits and updates, at least seven keys in
+       eight cycles in each lane, measured
+     - keys in every cycle hitting 16 flows spread over the index range, 40 writes outstanding, a
+       single-bit error in a row that no key reads, 8,000 cycles
+     - the specification's target, statistics model
+   * - ``protect``
+     - ``ScrubResetTest``
+     - reset while the scrubber logs a double error, SCRUB_PERIOD, the ECC counts and ELOG_STATUS zero
+       in the first cycle after it, clean tables, a scrub correction afterwards
+     - keys at 0.5 per cycle, a 12-cycle reset, register reads, ring set-up and keys at the release
+     - register map, model
+   * - ``stats_top``
+     - ``CounterInvariantTest``
+     - the counter invariant with hits on one flow in every cycle of both lanes
+     - 6,000 cycles of saturated hits, sweep running, three flushes of the flow
+     - statistics model
+   * - ``stats_top``
+     - ``SweepHitTest``
+     - a record of a flow read while both lanes hit it in every cycle, confirmed by a cover point
+     - sweep passes timed from a marker flow, both lanes saturated on the flow just before the pass
+       reaches it
+     - statistics model
+   * - ``stats_top``
+     - ``CounterForwardTest``
+     - 3,000 keys on one flow in consecutive cycles of one lane all counted
+     - keys pushed back to back, sweep running
+     - statistics model
+   * - ``stats_top``
+     - ``CounterForwardDeepTest``
+     - hits on two flows interleaved in one bank's read phases with a third flow in the other bank
+     - 2,000 keys per lane, even slots on A or B and odd slots on C
+     - statistics model
+   * - ``stats_top``
+     - ``FlushHitTest``
+     - hits ahead of each FLUSH in its completion and hits behind it in the next, exactly, with no record
+     - saturated hits in both lanes, four flushes 700 cycles apart, sweep stopped
+     - statistics model
+   * - ``stats_top``
+     - ``FlowReuseTest``
+     - the flush returning the counts of the first use and the records after it only those of the
+       second
+     - hits, delete, FLUSH, a new rule under the same index in another leaf row, hits
+     - statistics model
+   * - ``stats_top``
+     - ``FlushHeldRecordTest``
+     - the counts of a record held on a full export ring in the flush completion, and no record of the
+       flow once the ring is freed
+     - the ring filled to 28 free entries, one hit on each of 28 lower flows and eight on the flow, then
+       FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``FlushIssuedRecordTest``
+     - the flush completion after the response of a record write issued before it, record and flush
+       adding up to the hits
+     - as above, one entry freed and a write response latency of 600 cycles, then FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``SweepProgressTest``
+     - every flow exported under saturated hits and updates, the sweep pass time measured, seven keys in
+       eight cycles
+     - keys in every cycle on 16 flows spread over the index range, 40 writes outstanding, MAINT_SHARE 2
+     - statistics model, the specification's target
+   * - ``stats_top``
+     - ``ExportFullTest``
+     - no count lost and no record written twice or into a full ring
+     - hits on 56 flows with the host taking no record until the ring has been full for 3,000 cycles
+     - statistics model, ring rules
+   * - ``stats_top``
+     - ``SweepResetTest``
+     - reset during a sweep, EXP_TAIL and SWEEP_PERIOD zero in the first cycle after it, no export write
+       before the ring is set up again, counts from zero afterwards
+     - keys at 0.5 per cycle, a 12-cycle reset, register reads, ring set-up and commands at the release
+     - register map, statistics model
+   * - ``stats_top``
+     - ``FlushStallTest``
+     - a FLUSH completing only after every result ahead of it has been accepted, with both outputs and
+       then one stalled, and counting every hit among them
+     - keys in every cycle on the flow, a 300-cycle stall, then a delete and FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``CounterPoisonTest``
+     - the record after a double-bit error in a counter row carrying the error and the counts since,
+       later records exact, the statistics events logged
+     - the error planted in both banks of lane 0 through the counter macro models, hits in both lanes
+     - statistics model, error log model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
      - every validation case in the order of the status table, with injection off and on, and overflow
@@ -404,53 +549,11 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
        saturated. Every key of both lanes is answered as the model answers at its stamp.
      - overflow table, lane 1, batches
-   * - ``ScrubDuringReadTest``
-     - review row 4, runs m1 and m7
-     - single-bit error planted in row R, then a write to R admitted while the scrub read of R is in
-       flight. Read-back of R in both lanes gives the token's codeword, the error is logged once, and no
-       later scrub changes R.
-     - scrubber, error log, read, lane 1
-   * - ``ScrubBeforeWriteTest``
-     - review row 4, run m9
-     - as above, with the write admitted after the scrub read has returned and before the scrub write
-       is admitted, which keys and tokens in every slot hold off
-     - scrubber, error log, read, lane 1
-   * - ``ScrubOtherRowTest``
-     - run m1
-     - as above, with the write aimed at another row index. The correction is applied (ECC_CORRECTED
-       counts one) and the other row holds the token's data.
-     - scrubber, read
-   * - ``CounterPoisonTest``
-     - review row 5
-     - double-bit error planted in a counter row, then hits. The flow's next export record has the error
-       bit and the counts since, and ECC_UNCORRECTED counts the event.
-     - statistics, export, error log
-   * - ``HotRowErrorTest``
-     - review row 6
-     - a lasting double error on a leaf row that keys read in every cycle, and a single error at the
-       same row index in another RAM. The log holds one entry for the hot row with its repeat count, and
-       the single error is corrected.
-     - scrubber, error log
-   * - ``FlowReuseTest``
-     - review row 8
-     - hits on a flow, its delete, FLUSH, a new rule under the same index and more hits. The flush
-       completion and the export records of each use of the index carry the model's counts.
-     - flush, statistics, export
-   * - ``MaintenanceProgressTest``
-     - review row 9
-     - hits in every cycle, a full command ring and a planted single-bit error. Export records keep
-       arriving and the error is corrected.
-     - scrubber, statistics, export
    * - ``CommandRateTest``
      - review row 10
      - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
        writes only, at least one write every 5.75 cycles
      - lane 1, overflow table
-   * - ``FlushHeldRecordTest``
-     - review row 12, run n3
-     - hits on F, the export ring held full, the sweep's read of F, then FLUSH of F. The flush completion
-       includes the held deltas, and once the ring is freed no record of F's old use appears.
-     - flush, statistics, export
    * - ``OverflowBatchTest``
      - review row 13
      - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
@@ -460,45 +563,12 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
        the entry is bad, and the single error is corrected by the scrubber.
      - overflow table, scrubber
-   * - ``SweepProgressTest``
-     - review row 15
-     - hits in every cycle of both lanes and an empty command ring. Export records keep arriving for
-       every flow hit.
-     - statistics, export, lane 1
-   * - ``FlushStallTest``
-     - run m10
-     - as ``FenceStallTest`` with a FLUSH of the flow. The completion comes only after those results
-       have been accepted and counts every hit among them.
-     - flush, statistics, lane 1
    * - ``FencePairTest``
      - ordering rule for two fences or flushes
      - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
      - fence, flush
-   * - ``CounterForwardTest``
-     - run n1
-     - N keys hitting one flow in every cycle of one lane. The export records and the flush completion
-       add up to N packets and the sum of the frame lengths.
-     - statistics, export, flush
-   * - ``SweepHitTest``
-     - run n4, corner case
-     - both lanes hitting one flow in the cycles around the sweep's read-and-clear of its counter.
-       Export deltas and later counts add up to the hits, with none counted twice.
-     - lane 1, statistics, export
-   * - ``FlushHitTest``
-     - run n4
-     - hits on F in the read phases just before its FLUSH, all of them in the flush completion
-     - flush, statistics
-   * - ``CounterForwardDeepTest``
-     - run n2
-     - hits on A, B and A in consecutive read phases of one bank, A counting two
-     - statistics
-   * - ``FlushIssuedRecordTest``
-     - run n5
-     - as ``FlushHeldRecordTest``, with ring space just before the flush and the record's write response
-       delayed. The flush completes after that response, and record and flush sum add up to the hits.
-     - flush, export
    * - ``FlushPartialSweepTest``
      - found with the statistics model
      - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
@@ -545,6 +615,12 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
    * - ``top.reset.phase``
      - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
+   * - ``ext.scrub.outcome``
+     - cancelled (a scrub finding without a correction), corrected
+     - the end of each scrub race of ``protect``
+   * - ``ext.sweep.hits_in_both_lanes``
+     - true when both lanes accepted a key of the flow in seven cycles in eight before its record, false
+     - the record of ``SweepHitTest``
 
 The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
 each of them with the reason.
