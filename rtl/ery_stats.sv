@@ -263,8 +263,7 @@ module ery_stats #(
     assign read_req[b] = op_read_q.valid && (op_read_q.bank == 1'(b));
     assign write_req[b] = !init_done_q || (write_valid_q && (write_q.bank == 1'(b)));
 
-    // the port is held idle during reset, because the pipeline registers may still hold their
-    // power-up values until the first clock edge of reset clears them
+    // the ports are held idle during reset, so that no macro is enabled from the power-up state
     assign ram_en[b] = rst_n && (read_req[b] || write_req[b]);
     assign ram_we[b] = rst_n && write_req[b];
 
@@ -311,8 +310,8 @@ module ery_stats #(
       .err_double(err_double)
   );
 
-  // the operation two read phases ahead writes while this one adds, and the one four phases
-  // ahead wrote after this one read, so both are forwarded, the younger first
+  // the bank's previous operation writes while this one adds, and the one before it wrote after
+  // this one read, so both are forwarded, the younger first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       near_q <= 1'b0;
