@@ -74,6 +74,10 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_leaf_stage_tb``
      - reduced
      - ``dv/unit/test_leaf_stage.py``
+   * - ``stats``
+     - ``ery_stats_tb``
+     - reduced
+     - ``dv/unit/test_stats.py``
    * - ``ram``
      - ``ery_ram_tb``
      - both
@@ -525,6 +529,56 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - random words written to every shape and read back, first and last rows included
      - random rows and data
      - the words written
+   * - ``stats``
+     - ``hits_every_cycle``
+     - one flow hit in every cycle of both banks, with a flush between, then the other flows
+     - hits in every slot
+     - counter model of the testbench
+   * - ``stats``
+     - ``forward_same_flow``
+     - hits on one flow in read phases 0, 2 and 4 of one bank all counted (run n1)
+     - three hits
+     - counter model of the testbench
+   * - ``stats``
+     - ``forward_across_other_flow``
+     - a hit on A, an operation on B and a hit on A in consecutive read phases, A counting two (run n2)
+     - the sequence with and without gaps
+     - counter model of the testbench
+   * - ``stats``
+     - ``clear_takes_hit_in_flight``
+     - a clear that takes the hit in flight before it (run n4)
+     - hits on F1 and F0 and a clear of F0 in consecutive read phases, as flush and as sweep
+     - counter model of the testbench
+   * - ``stats``
+     - ``flush_second_bank``
+     - the second bank of a flush cleared at a free read phase, or together with a hit on the flow
+     - flushes under hits in one bank
+     - counter model of the testbench
+   * - ``stats``
+     - ``random_clears_against_hits``
+     - no increment lost or counted twice
+     - hits on a few flows with random gaps, sweeps in free slots and flushes
+     - counter model of the testbench
+   * - ``stats``
+     - ``poison_and_correction``
+     - a double error stored as poison with the new increment, a single error corrected, each logged
+     - errors planted in counter rows, found by hits and by clears
+     - counter model of the testbench
+   * - ``stats``
+     - ``error_overwritten_in_flight``
+     - an error in a row that an earlier operation is rewriting is neither seen nor logged
+     - errors planted behind an update in flight
+     - counter model of the testbench
+   * - ``stats``
+     - ``saturation``
+     - counters that stop at their largest value and report the error
+     - rows preloaded near the largest values
+     - counter model of the testbench
+   * - ``stats``
+     - ``reset_in_traffic``
+     - nothing from before a reset afterwards, operations from the first cycle after initialization
+     - reset with operations in flight
+     - counter model of the testbench
 
 Planned tests
 -------------
