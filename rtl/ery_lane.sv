@@ -1,5 +1,6 @@
 module ery_lane #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type result_t = ery_pkg::result_t
 ) (
@@ -13,7 +14,19 @@ module ery_lane #(
     output logic                                             exit_valid,
     output ery_pkg::token_exit_t                             exit_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
-    output ery_pkg::lane_events_t                            events_o
+    output ery_pkg::lane_events_t                            events_o,
+    input  logic                  [                    31:0] scrub_period,
+    input  logic                                             init_done,
+    output logic                                             scrub_valid,
+    output logic                                             scrub_urgent,
+    output slot_t                                            scrub_slot,
+    input  logic                                             scrub_ready,
+    output logic                                             scrub_event_valid,
+    output ery_pkg::elog_loc_t                               scrub_event_loc,
+    output logic                                             scrub_corrected,
+    output ery_pkg::stats_op_t                               stats_op_o,
+    output logic                                             lookup_event_valid,
+    output ery_pkg::elog_loc_t                               lookup_event_loc
 );
 
   localparam int unsigned STAGES = CFG.levels + 2;
@@ -29,13 +42,43 @@ module ery_lane #(
     return 3 * stage;
   endfunction
 
+  // a stage reports its scrub check one cycle after its read at the root, two at the levels and
+  // three at the leaf, where the choice of slot waits for the full syndrome
+  function automatic int unsigned check_position(int unsigned stage);
+    if (stage == 0) return 1;
+    if (stage == STAGES - 1) return read_position(stage) + 3;
+    return read_position(stage) + 2;
+  endfunction
+
+  function automatic int check_stage(int unsigned position);
+    int found;
+    found = -1;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      if (check_position(stage) == position) found = int'(stage);
+    end
+    return found;
+  endfunction
+
+  function automatic logic [ery_pkg::LEVEL_W-1:0] stage_level(int unsigned stage);
+    return (stage == STAGES - 1) ? ery_pkg::ELOG_LEVEL_LEAF : ery_pkg::LEVEL_W'(stage);
+  endfunction
+
+  if (ery_pkg::SCRUB_RD_W > ery_pkg::PAYLOAD_W || check_position(
+          STAGES - 1
+      ) >= TREE_CYCLES) begin : g_bad_scrub
+    $error("ery_lane: the scrub read does not fit the slot or its leaf check comes too late");
+  end
+
   slot_t slot_pipe[TREE_CYCLES+1];
   ery_pkg::slot_kind_e kind_q[TREE_CYCLES];
   logic [ery_pkg::PAYLOAD_W-1:0] payload_q[TREE_CYCLES];
 
+  logic [ery_pkg::PAYLOAD_W-1:0] payload_in[TREE_CYCLES];
+
   slot_t stage_slot[STAGES];
   ery_pkg::key_t stage_key[STAGES];
   ery_pkg::tree_res_t [CFG.trees-1:0] tree_res;
+  ery_pkg::scrub_check_t tree_check[CFG.trees][STAGES];
 
   // slot chain
   // only the kind is reset, because nothing reads the payload of a bubble
@@ -51,11 +94,45 @@ module ery_lane #(
     end
 
     always_ff @(posedge clk) begin
-      payload_q[position] <= slot_pipe[position].payload;
+      payload_q[position] <= payload_in[position];
     end
 
     assign slot_pipe[position+1].kind = kind_q[position];
     assign slot_pipe[position+1].payload = payload_q[position];
+  end
+
+  // scrub carry
+  // a scrub read picks up the first correctable row at each stage's check, the lowest tree first,
+  // unless an earlier stage has already filled it
+  for (genvar position = 0; position < TREE_CYCLES; position++) begin : g_scrub_carry
+    localparam int STAGE_AT = check_stage(position);
+
+    if (STAGE_AT < 0) begin : g_pass
+      assign payload_in[position] = slot_pipe[position].payload;
+    end else begin : g_check
+      ery_pkg::scrub_rd_t carried;
+      ery_pkg::scrub_rd_t filled;
+
+      assign carried = ery_pkg::slot_scrub_rd(slot_pipe[position]);
+
+      always_comb begin
+        filled = carried;
+        if (!carried.found) begin
+          for (int tree = CFG.trees - 1; tree >= 0; tree--) begin
+            if (tree_check[tree][STAGE_AT].fix) begin
+              filled.found = 1'b1;
+              filled.tree = ery_pkg::TREE_W'(tree);
+              filled.level = stage_level(STAGE_AT);
+              filled.slot = tree_check[tree][STAGE_AT].fix_slot;
+              filled.codeword = tree_check[tree][STAGE_AT].fix_codeword;
+            end
+          end
+        end
+      end
+
+      assign payload_in[position] = (slot_pipe[position].kind == ery_pkg::SLOT_SCRUB_RD) ?
+          ery_pkg::PAYLOAD_W'(filled) : slot_pipe[position].payload;
+    end
   end
 
   // stage taps
@@ -77,33 +154,60 @@ module ery_lane #(
         .slot_t    (slot_t),
         .tree_res_t(ery_pkg::tree_res_t)
     ) u_tree (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .stage_slot_i(stage_slot),
-        .stage_key_i (stage_key),
-        .tree_res_o  (tree_res[tree])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .stage_slot_i (stage_slot),
+        .stage_key_i  (stage_key),
+        .tree_res_o   (tree_res[tree]),
+        .scrub_check_o(tree_check[tree])
     );
   end
+
+  // scrubber
+  ery_scrub #(
+      .CFG   (CFG),
+      .LANE  (LANE),
+      .slot_t(slot_t)
+  ) u_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scrub_period(scrub_period),
+      .init_done   (init_done),
+      .scrub_valid (scrub_valid),
+      .scrub_urgent(scrub_urgent),
+      .scrub_slot  (scrub_slot),
+      .scrub_ready (scrub_ready),
+      .admit_slot_i(slot_i),
+      .check_i     (tree_check),
+      .end_slot_i  (slot_pipe[TREE_CYCLES]),
+      .event_valid (scrub_event_valid),
+      .event_loc   (scrub_event_loc),
+      .corrected   (scrub_corrected)
+  );
 
   // merger
   ery_merge #(
       .CFG       (CFG),
+      .LANE      (LANE),
       .slot_t    (slot_t),
       .tree_res_t(ery_pkg::tree_res_t),
       .result_t  (result_t)
   ) u_merge (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .slot_i           (slot_pipe[TREE_CYCLES]),
-      .tree_res_i       (tree_res),
-      .m_res_tvalid     (m_res_tvalid),
-      .m_res_tready     (m_res_tready),
-      .m_res_tdata      (m_res_tdata),
-      .res_credit_return(res_credit_return),
-      .exit_valid       (exit_valid),
-      .exit_o           (exit_o),
-      .live_mask_o      (live_mask_o),
-      .events_o         (events_o)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_i            (slot_pipe[TREE_CYCLES]),
+      .tree_res_i        (tree_res),
+      .m_res_tvalid      (m_res_tvalid),
+      .m_res_tready      (m_res_tready),
+      .m_res_tdata       (m_res_tdata),
+      .res_credit_return (res_credit_return),
+      .exit_valid        (exit_valid),
+      .exit_o            (exit_o),
+      .live_mask_o       (live_mask_o),
+      .events_o          (events_o),
+      .stats_op_o        (stats_op_o),
+      .lookup_event_valid(lookup_event_valid),
+      .lookup_event_loc  (lookup_event_loc)
   );
 
 `ifndef SYNTHESIS

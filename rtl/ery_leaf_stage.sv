@@ -3,14 +3,16 @@ module ery_leaf_stage #(
     parameter int unsigned TREE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type walk_t = ery_pkg::walk_t,
-    parameter type tree_res_t = ery_pkg::tree_res_t
+    parameter type tree_res_t = ery_pkg::tree_res_t,
+    parameter type scrub_check_t = ery_pkg::scrub_check_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
     input  slot_t         slot_i,
     input  walk_t         walk_i,
     input  ery_pkg::key_t key_i,
-    output tree_res_t     tree_res_o
+    output tree_res_t     tree_res_o,
+    output scrub_check_t  scrub_check_o
 );
 
   localparam int unsigned SLOTS = CFG.leaf_slots;
@@ -24,6 +26,10 @@ module ery_leaf_stage #(
   localparam int unsigned GROUP_W = (RULE_CW_W + CHECK_GROUPS - 1) / CHECK_GROUPS;
   localparam int unsigned DEPTH = CFG.leaf_rows;
   localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
+
+  // a single error gives odd parity and a syndrome no larger than the highest column in use, which
+  // covers the parity bit (zero), the check bits (powers of two) and every data column
+  localparam logic [SYNDROME_W-2:0] COLUMN_MAX = (SYNDROME_W - 1)'(RULE_W + ery_pkg::RULE_R);
 
   // leaf errors report level 12, one past the deepest node level of the format
   localparam logic [ery_pkg::LEVEL_W-1:0] LEAF_LEVEL = ery_pkg::LEVEL_W'(ery_pkg::MAX_LEVELS_C + 1);
@@ -50,10 +56,12 @@ module ery_leaf_stage #(
   endfunction
 
   ery_pkg::token_t token;
+  ery_pkg::scrub_rd_t scrub;
   logic [ROW_W-1:0] init_row;
   logic slot_write;
   logic row_init;
   logic row_read;
+  logic row_scrub;
 
   logic [SLOTS-1:0] ram_en;
   logic [SLOTS-1:0] ram_we;
@@ -82,6 +90,19 @@ module ery_leaf_stage #(
   logic [FLOW_W-1:0] hit_flow;
   logic [SYNDROME_W-1:0] syndrome[SLOTS];
   logic [SLOTS-1:0] slot_err;
+  logic [SLOTS-1:0] slot_single;
+  logic [SLOTS-1:0] slot_uncorrectable;
+  logic [SLOTS-1:0] slot_uncorrectable_q;
+
+  logic scrub_read_q;
+  logic scrub_reduce_q;
+  logic [RULE_CW_W-1:0] scrub_codeword_q[SLOTS];
+  logic [ery_pkg::SLOT_W-1:0] fix_slot;
+  logic scrub_valid_q;
+  logic [SLOTS-1:0] scrub_single_q;
+  logic [SLOTS-1:0] scrub_uncorrectable_q;
+  logic [ery_pkg::SLOT_W-1:0] scrub_fix_slot_q;
+  logic [RULE_CW_W-1:0] scrub_fix_codeword_q;
 
   logic any_err;
   logic any_hit;
@@ -92,11 +113,13 @@ module ery_leaf_stage #(
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
   assign init_row = ery_pkg::slot_init_row(slot_i);
-  assign slot_write = (slot_i.kind == ery_pkg::SLOT_TOKEN)
-      && (token.op == ery_pkg::TOK_SLOT_WR)
-      && (token.tree == ery_pkg::TREE_W'(TREE));
+  assign scrub = ery_pkg::slot_scrub_rd(slot_i);
+  assign slot_write = ery_pkg::slot_writes(
+      slot_i
+  ) && (token.op == ery_pkg::TOK_SLOT_WR) && (token.tree == ery_pkg::TREE_W'(TREE));
   assign row_init = (slot_i.kind == ery_pkg::SLOT_INIT) && (init_row < ROW_W'(DEPTH));
   assign row_read = walk_i.at_leaf;
+  assign row_scrub = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD) && (scrub.row < ROW_W'(DEPTH));
 
   // rule-slot reads
   // writes and reads share the first cycle, as in the node stages
@@ -105,6 +128,8 @@ module ery_leaf_stage #(
       ram_addr = ADDR_W'(init_row);
     end else if (slot_write) begin
       ram_addr = ADDR_W'(token.row);
+    end else if (row_scrub) begin
+      ram_addr = ADDR_W'(scrub.row);
     end else begin
       ram_addr = ADDR_W'(walk_i.row);
     end
@@ -115,7 +140,7 @@ module ery_leaf_stage #(
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_ram
     // idle during reset, as in the node stages
     assign ram_we[s] = rst_n && (row_init || (slot_write && token.slot == ery_pkg::SLOT_W'(s)));
-    assign ram_en[s] = rst_n && (row_read || ram_we[s]);
+    assign ram_en[s] = rst_n && (row_read || row_scrub || ram_we[s]);
 
     ery_ram_sp #(
         .WIDTH(RULE_CW_W),
@@ -134,9 +159,11 @@ module ery_leaf_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
+      scrub_read_q <= 1'b0;
       walk_read_q <= '0;
     end else begin
       read_q <= row_read;
+      scrub_read_q <= row_scrub;
       walk_read_q <= walk_i;
     end
   end
@@ -235,7 +262,21 @@ module ery_leaf_stage #(
       for (int unsigned s = 0; s < SLOTS; s++) begin
         field_match_q[s] <= field_match[s];
         flow_q[s] <= rule[s].flow;
+      end
+    end
+    if (read_q || scrub_read_q) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
         partial_syndrome_q[s] <= partial_syndrome[s];
+      end
+    end
+  end
+
+  // a scrub read keeps every slot's codeword until its check is known, because the one to correct
+  // cannot be chosen in the read cycle without lengthening the worst path of the stage
+  always_ff @(posedge clk) begin
+    if (scrub_read_q) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        scrub_codeword_q[s] <= ram_rdata[s];
       end
     end
   end
@@ -248,6 +289,8 @@ module ery_leaf_stage #(
         syndrome[s] ^= partial_syndrome_q[s][g];
       end
       slot_err[s] = check_q && (|syndrome[s]);
+      slot_single[s] = syndrome[s][SYNDROME_W-1] && (syndrome[s][SYNDROME_W-2:0] <= COLUMN_MAX);
+      slot_uncorrectable[s] = (|syndrome[s]) && !slot_single[s];
     end
   end
 
@@ -265,12 +308,14 @@ module ery_leaf_stage #(
       walk_reduce_q <= '0;
       slot_hit_q <= '0;
       slot_err_q <= '0;
+      slot_uncorrectable_q <= '0;
     end else begin
       walk_reduce_q <= walk_compare_q;
       for (int unsigned s = 0; s < SLOTS; s++) begin
         slot_hit_q[s] <= valid_q[s] && (&field_match_q[s]);
       end
       slot_err_q <= slot_err;
+      slot_uncorrectable_q <= {SLOTS{check_q}} & slot_uncorrectable;
     end
   end
 
@@ -305,11 +350,13 @@ module ery_leaf_stage #(
       tree_res_next.ecc_err = 1'b1;
       if (walk_reduce_q.ecc_err) begin
         tree_res_next.err_level = walk_reduce_q.err_level;
-        tree_res_next.err_row   = walk_reduce_q.err_row;
+        tree_res_next.err_row = walk_reduce_q.err_row;
+        tree_res_next.err_uncorrectable = walk_reduce_q.err_uncorrectable;
       end else begin
         tree_res_next.err_level = LEAF_LEVEL;
-        tree_res_next.err_row   = walk_reduce_q.row;
-        tree_res_next.err_slot  = err_slot;
+        tree_res_next.err_row = walk_reduce_q.row;
+        tree_res_next.err_slot = err_slot;
+        tree_res_next.err_uncorrectable = slot_uncorrectable_q[err_slot];
       end
     end else if (any_hit) begin
       tree_res_next.hit = 1'b1;
@@ -326,8 +373,52 @@ module ery_leaf_stage #(
     end
   end
 
+  // scrub check
+  always_comb begin
+    fix_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (slot_single[s]) begin
+        fix_slot = ery_pkg::SLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_reduce_q <= 1'b0;
+      scrub_valid_q  <= 1'b0;
+    end else begin
+      scrub_reduce_q <= scrub_read_q;
+      scrub_valid_q  <= scrub_reduce_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_reduce_q) begin
+      scrub_single_q <= slot_single;
+      scrub_uncorrectable_q <= slot_uncorrectable;
+      scrub_fix_slot_q <= fix_slot;
+      scrub_fix_codeword_q <= scrub_codeword_q[fix_slot];
+    end
+  end
+
+  always_comb begin
+    scrub_check_o = '0;
+    scrub_check_o.valid = scrub_valid_q;
+    scrub_check_o.single = ery_pkg::LEAF_SLOTS_C'(scrub_single_q);
+    scrub_check_o.uncorrectable = ery_pkg::LEAF_SLOTS_C'(scrub_uncorrectable_q);
+    scrub_check_o.fix = |scrub_single_q;
+    scrub_check_o.fix_slot = scrub_fix_slot_q;
+    scrub_check_o.fix_codeword = scrub_fix_codeword_q;
+  end
+
   logic unused_leaf;
   assign unused_leaf = ^{
+    scrub.found,
+    scrub.tree,
+    scrub.level,
+    scrub.slot,
+    scrub.codeword,
     token.level,
     token.cpl_tag,
     token.last,
@@ -338,7 +429,11 @@ module ery_leaf_stage #(
 
 `ifndef SYNTHESIS
   bubble_never_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) (|(ram_en & ~ram_we)) |-> walk_i.at_leaf);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(ram_en & ~ram_we)) |-> walk_i.at_leaf || row_scrub);
+
+  scrub_never_beside_key :
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_scrub && walk_i.at_leaf));
 
   only_keys_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -349,9 +444,9 @@ module ery_leaf_stage #(
 
   write_own_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|ram_we) |-> row_init || (slot_i.kind == ery_pkg::SLOT_TOKEN
-          && token.op == ery_pkg::TOK_SLOT_WR
-          && token.tree == ery_pkg::TREE_W'(TREE)));
+      (|ram_we) |-> row_init || (ery_pkg::slot_writes(
+      slot_i
+  ) && token.op == ery_pkg::TOK_SLOT_WR && token.tree == ery_pkg::TREE_W'(TREE)));
 
   token_writes_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) slot_write |-> $onehot(ram_we));

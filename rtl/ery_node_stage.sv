@@ -3,14 +3,16 @@ module ery_node_stage #(
     parameter int unsigned TREE = 0,
     parameter int unsigned LEVEL = 1,
     parameter type slot_t = ery_pkg::slot_t,
-    parameter type walk_t = ery_pkg::walk_t
+    parameter type walk_t = ery_pkg::walk_t,
+    parameter type scrub_check_t = ery_pkg::scrub_check_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
     input  slot_t         slot_i,
     input  walk_t         walk_i,
     input  ery_pkg::key_t key_i,
-    output walk_t         walk_o
+    output walk_t         walk_o,
+    output scrub_check_t  scrub_check_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -26,10 +28,12 @@ module ery_node_stage #(
   end
 
   ery_pkg::token_t token;
+  ery_pkg::scrub_rd_t scrub;
   logic [ROW_W-1:0] init_row;
   logic node_write;
   logic node_init;
   logic node_read;
+  logic node_scrub;
 
   logic ram_en;
   logic ram_we;
@@ -47,6 +51,7 @@ module ery_node_stage #(
 
   walk_t walk_select_q;
   logic err_q;
+  logic err_uncorrectable_q;
   ery_pkg::node_kind_e kind_q;
   logic [ery_pkg::THRESH_W-1:0] value_q;
   logic [ery_pkg::THRESH_W-1:0] threshold_q;
@@ -56,15 +61,23 @@ module ery_node_stage #(
   logic go_right;
   walk_t walk_next;
 
+  logic scrub_read_q;
+  logic scrub_valid_q;
+  logic scrub_single_q;
+  logic scrub_uncorrectable_q;
+  logic [NODE_CW_W-1:0] scrub_codeword_q;
+
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
+  assign scrub = ery_pkg::slot_scrub_rd(slot_i);
   assign init_row = ery_pkg::slot_init_row(slot_i);
-  assign node_write = (slot_i.kind == ery_pkg::SLOT_TOKEN)
-      && (token.op == ery_pkg::TOK_NODE_WR)
-      && (token.tree == ery_pkg::TREE_W'(TREE))
-      && (token.level == ery_pkg::LEVEL_W'(LEVEL));
+  assign node_write = ery_pkg::slot_writes(
+      slot_i
+  ) && (token.op == ery_pkg::TOK_NODE_WR) && (token.tree == ery_pkg::TREE_W'(TREE)) &&
+      (token.level == ery_pkg::LEVEL_W'(LEVEL));
   assign node_init = (slot_i.kind == ery_pkg::SLOT_INIT) && (init_row < ROW_W'(DEPTH));
   assign node_read = walk_i.walking;
+  assign node_scrub = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD) && (scrub.row < ROW_W'(DEPTH));
 
   // node read
   // tokens write in the stage cycle in which keys read, which keeps the port's accesses in slot
@@ -75,6 +88,8 @@ module ery_node_stage #(
       ram_addr = ADDR_W'(init_row);
     end else if (node_write) begin
       ram_addr = ADDR_W'(token.row);
+    end else if (node_scrub) begin
+      ram_addr = ADDR_W'(scrub.row);
     end else begin
       ram_addr = ADDR_W'(walk_i.row);
     end
@@ -82,7 +97,7 @@ module ery_node_stage #(
 
   // the port is held idle during reset, because the walk and slot registers may still hold
   // their power-up values until the first clock edge of reset clears them
-  assign ram_en = rst_n && (node_read || node_write || node_init);
+  assign ram_en = rst_n && (node_read || node_scrub || node_write || node_init);
   assign ram_we = rst_n && (node_write || node_init);
   assign ram_wdata = node_init ? '0 : token.data[NODE_CW_W-1:0];
 
@@ -132,6 +147,7 @@ module ery_node_stage #(
   always_ff @(posedge clk) begin
     if (walk_read_q.walking) begin
       err_q <= node_err;
+      err_uncorrectable_q <= err_double;
       kind_q <= node.kind;
       value_q <= ery_pkg::key_dim(key_i, node.dim);
       threshold_q <= node.threshold;
@@ -148,9 +164,10 @@ module ery_node_stage #(
     if (walk_select_q.walking) begin
       walk_next.walking = 1'b0;
       if (err_q) begin
-        walk_next.ecc_err   = 1'b1;
+        walk_next.ecc_err = 1'b1;
         walk_next.err_level = ery_pkg::LEVEL_W'(LEVEL);
-        walk_next.err_row   = walk_select_q.row;
+        walk_next.err_row = walk_select_q.row;
+        walk_next.err_uncorrectable = err_uncorrectable_q;
       end else begin
         unique case (kind_q)
           ery_pkg::NODE_LEAF: begin
@@ -180,22 +197,57 @@ module ery_node_stage #(
     end
   end
 
+  // scrub check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_read_q  <= 1'b0;
+      scrub_valid_q <= 1'b0;
+    end else begin
+      scrub_read_q  <= node_scrub;
+      scrub_valid_q <= scrub_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_read_q) begin
+      scrub_single_q <= err_single;
+      scrub_uncorrectable_q <= err_double;
+      scrub_codeword_q <= ram_rdata;
+    end
+  end
+
+  always_comb begin
+    scrub_check_o = '0;
+    scrub_check_o.valid = scrub_valid_q;
+    scrub_check_o.single[0] = scrub_single_q;
+    scrub_check_o.uncorrectable[0] = scrub_uncorrectable_q;
+    scrub_check_o.fix = scrub_single_q;
+    scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
+  end
+
   logic unused_node;
   assign unused_node = ^{
+    scrub.found,
+    scrub.tree,
+    scrub.level,
+    scrub.slot,
+    scrub.codeword,
     token.slot,
     token.data[ery_pkg::RULE_CW_W-1:NODE_CW_W],
     token.cpl_tag,
     token.last,
     token.batch_len,
     checked_data,
-    syndrome,
-    err_single,
-    err_double
+    syndrome
   };
 
 `ifndef SYNTHESIS
   bubble_never_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_en && !ram_we) |-> walk_i.walking);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ram_en && !ram_we) |-> walk_i.walking || node_scrub);
+
+  scrub_never_beside_key :
+  assert property (@(posedge clk) disable iff (!rst_n) !(node_scrub && walk_i.walking));
 
   only_keys_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,10 +255,10 @@ module ery_node_stage #(
 
   write_own_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_we |-> node_init || (slot_i.kind == ery_pkg::SLOT_TOKEN
-          && token.op == ery_pkg::TOK_NODE_WR
-          && token.tree == ery_pkg::TREE_W'(TREE)
-          && token.level == ery_pkg::LEVEL_W'(LEVEL)));
+      ram_we |-> node_init || (ery_pkg::slot_writes(
+      slot_i
+  ) && token.op == ery_pkg::TOK_NODE_WR && token.tree == ery_pkg::TREE_W'(TREE) &&
+      token.level == ery_pkg::LEVEL_W'(LEVEL)));
 
   write_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) node_write |-> token.row < ROW_W'(DEPTH));

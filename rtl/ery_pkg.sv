@@ -329,6 +329,55 @@ package ery_pkg;
     return slot;
   endfunction
 
+  // a scrub write carries a node or rule-slot write in the token layout and lands where the token
+  // would, but it is not a token: it has no stamp, no exit and no count
+  function automatic logic slot_writes(slot_t slot);
+    return slot.kind == SLOT_TOKEN || slot.kind == SLOT_SCRUB_WR;
+  endfunction
+
+  function automatic slot_t make_scrub_wr_slot(token_t token);
+    slot_t slot;
+    slot.kind = SLOT_SCRUB_WR;
+    slot.payload = PAYLOAD_W'(token);
+    return slot;
+  endfunction
+
+  // scrub read: the row index it reads in every table, and the first correctable codeword found on
+  // the way with its location, filled in by the lane as the slot passes the stages
+  localparam int unsigned LEAF_SLOTS_C = 8;
+
+  typedef struct packed {
+    logic                 found;
+    logic [TREE_W-1:0]    tree;
+    logic [LEVEL_W-1:0]   level;
+    logic [SLOT_W-1:0]    slot;
+    logic [RULE_CW_W-1:0] codeword;
+    logic [ROW_W-1:0]     row;
+  } scrub_rd_t;
+
+  localparam int unsigned SCRUB_RD_W = $bits(scrub_rd_t);
+
+  function automatic scrub_rd_t slot_scrub_rd(slot_t slot);
+    return scrub_rd_t'(slot.payload[SCRUB_RD_W-1:0]);
+  endfunction
+
+  function automatic slot_t make_scrub_rd_slot(scrub_rd_t scrub);
+    slot_t slot;
+    slot.kind = SLOT_SCRUB_RD;
+    slot.payload = PAYLOAD_W'(scrub);
+    return slot;
+  endfunction
+
+  // check of one tree stage in a scrub read, per rule slot (bit 0 alone for a node)
+  typedef struct packed {
+    logic                      valid;
+    logic [LEAF_SLOTS_C-1:0]   single;
+    logic [LEAF_SLOTS_C-1:0]   uncorrectable;
+    logic                      fix;
+    logic [SLOT_W-1:0]         fix_slot;
+    logic [RULE_CW_W-1:0]      fix_codeword;
+  } scrub_check_t;
+
   // per-tree walk state, carried beside the lane's slot
   typedef struct packed {
     logic               walking;
@@ -337,6 +386,7 @@ package ery_pkg;
     logic               ecc_err;
     logic [LEVEL_W-1:0] err_level;
     logic [ROW_W-1:0]   err_row;
+    logic               err_uncorrectable;
   } walk_t;
 
   // per-tree leaf result
@@ -348,6 +398,7 @@ package ery_pkg;
     logic [LEVEL_W-1:0]      err_level;
     logic [ROW_W-1:0]        err_row;
     logic [SLOT_W-1:0]       err_slot;
+    logic                    err_uncorrectable;
   } tree_res_t;
 
   // result stream
@@ -526,6 +577,18 @@ package ery_pkg;
   localparam logic [LEVEL_W-1:0] ELOG_LEVEL_LEAF = 4'd12;
   localparam logic [LEVEL_W-1:0] ELOG_LEVEL_COUNTER = 4'd13;
   localparam logic [LEVEL_W-1:0] ELOG_LEVEL_OVERFLOW = 4'd15;
+
+  // error log towards the registers: the oldest entry, the counts and the interrupt event
+  typedef struct packed {
+    logic [4:0]  entries;
+    logic [15:0] dropped;
+    elog_loc_t   loc;
+    logic [15:0] count;
+    logic [31:0] time_stamp;
+    logic [31:0] ecc_corrected;
+    logic [31:0] ecc_uncorrected;
+    logic        irq_event;
+  } elog_status_t;
 
   // a slot that leaves admission in a cycle of phase p is counted in statistics bank p. the
   // merger hands it to the statistics unit stats_delay() cycles later.

@@ -2,13 +2,15 @@ module ery_root_stage #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
     parameter int unsigned TREE = 0,
     parameter type slot_t = ery_pkg::slot_t,
-    parameter type walk_t = ery_pkg::walk_t
+    parameter type walk_t = ery_pkg::walk_t,
+    parameter type scrub_check_t = ery_pkg::scrub_check_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
     input  slot_t         slot_i,
     input  ery_pkg::key_t key_i,
-    output walk_t         walk_o
+    output walk_t         walk_o,
+    output scrub_check_t  scrub_check_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -22,8 +24,10 @@ module ery_root_stage #(
   end
 
   ery_pkg::token_t token;
+  ery_pkg::scrub_rd_t scrub;
   logic is_key;
   logic root_write;
+  logic root_scrub;
 
   logic [NODE_CW_W-1:0] root_q;
   ery_pkg::node_t root;
@@ -35,6 +39,7 @@ module ery_root_stage #(
 
   logic key_q;
   logic err_q;
+  logic err_uncorrectable_q;
   ery_pkg::node_kind_e kind_q;
   logic [ery_pkg::THRESH_W-1:0] value_q;
   logic [ery_pkg::THRESH_W-1:0] threshold_q;
@@ -44,13 +49,20 @@ module ery_root_stage #(
   logic go_right;
   walk_t walk_next;
 
+  logic scrub_valid_q;
+  logic scrub_single_q;
+  logic scrub_uncorrectable_q;
+  logic [NODE_CW_W-1:0] scrub_codeword_q;
+
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
+  assign scrub = ery_pkg::slot_scrub_rd(slot_i);
   assign is_key = (slot_i.kind == ery_pkg::SLOT_KEY);
-  assign root_write = (slot_i.kind == ery_pkg::SLOT_TOKEN)
-      && (token.op == ery_pkg::TOK_NODE_WR)
-      && (token.tree == ery_pkg::TREE_W'(TREE))
-      && (token.level == '0);
+  assign root_write = ery_pkg::slot_writes(
+      slot_i
+  ) && (token.op == ery_pkg::TOK_NODE_WR) && (token.tree == ery_pkg::TREE_W'(TREE)) &&
+      (token.level == '0);
+  assign root_scrub = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD) && (scrub.row == '0);
 
   // root node register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,6 +100,7 @@ module ery_root_stage #(
   always_ff @(posedge clk) begin
     if (is_key) begin
       err_q <= root_err;
+      err_uncorrectable_q <= err_double;
       kind_q <= root.kind;
       value_q <= ery_pkg::key_dim(key_i, root.dim);
       threshold_q <= root.threshold;
@@ -104,6 +117,7 @@ module ery_root_stage #(
     if (key_q) begin
       if (err_q) begin
         walk_next.ecc_err = 1'b1;
+        walk_next.err_uncorrectable = err_uncorrectable_q;
       end else begin
         unique case (kind_q)
           ery_pkg::NODE_LEAF: begin
@@ -133,8 +147,39 @@ module ery_root_stage #(
     end
   end
 
+  // scrub check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_valid_q <= 1'b0;
+    end else begin
+      scrub_valid_q <= root_scrub;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_scrub) begin
+      scrub_single_q <= err_single;
+      scrub_uncorrectable_q <= err_double;
+      scrub_codeword_q <= root_q;
+    end
+  end
+
+  always_comb begin
+    scrub_check_o = '0;
+    scrub_check_o.valid = scrub_valid_q;
+    scrub_check_o.single[0] = scrub_single_q;
+    scrub_check_o.uncorrectable[0] = scrub_uncorrectable_q;
+    scrub_check_o.fix = scrub_single_q;
+    scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
+  end
+
   logic unused_root;
   assign unused_root = ^{
+    scrub.found,
+    scrub.tree,
+    scrub.level,
+    scrub.slot,
+    scrub.codeword,
     token.row,
     token.slot,
     token.data[ery_pkg::RULE_CW_W-1:NODE_CW_W],
@@ -142,9 +187,7 @@ module ery_root_stage #(
     token.last,
     token.batch_len,
     checked_data,
-    syndrome,
-    err_single,
-    err_double
+    syndrome
   };
 
 `ifndef SYNTHESIS

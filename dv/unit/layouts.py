@@ -32,9 +32,12 @@ def unpack_fields(word, names_widths):
     return out
 
 
-WALK = (("walking", 1), ("at_leaf", 1), ("row", ROW_W), ("ecc_err", 1), ("err_level", LEVEL_W), ("err_row", ROW_W))
+WALK = (("walking", 1), ("at_leaf", 1), ("row", ROW_W), ("ecc_err", 1), ("err_level", LEVEL_W), ("err_row", ROW_W),
+        ("err_uncorrectable", 1))
 TREE_RES = (("hit", 1), ("flow", FLOW_W), ("conflict", 1), ("ecc_err", 1), ("err_level", LEVEL_W),
-            ("err_row", ROW_W), ("err_slot", 3))
+            ("err_row", ROW_W), ("err_slot", 3), ("err_uncorrectable", 1))
+SCRUB_CHECK = (("valid", 1), ("single", 8), ("uncorrectable", 8), ("fix", 1), ("fix_slot", 3),
+               ("fix_codeword", RULE_CW_W))
 KEY_SLOT = (("key", KEY_WIDTH), ("length", 14), ("tag", 16), ("stamp", 32))
 CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64))
 KEY_SLOT_W = sum(width for _, width in KEY_SLOT)
@@ -70,9 +73,9 @@ def fit_slot_width(slot_w):
 set_cpl_tag_width(7)
 
 
-def walk(at_leaf=False, row=0, ecc_err=False, err_level=0, err_row=0, walking=False):
+def walk(at_leaf=False, row=0, ecc_err=False, err_level=0, err_row=0, walking=False, err_uncorrectable=False):
     return pack_fields([(int(walking), 1), (int(at_leaf), 1), (row, ROW_W), (int(ecc_err), 1),
-                        (err_level, LEVEL_W), (err_row, ROW_W)])
+                        (err_level, LEVEL_W), (err_row, ROW_W), (int(err_uncorrectable), 1)])
 
 
 def tree_res(word):
@@ -103,6 +106,18 @@ def token_slot(word):
 
 def init_slot(row):
     return slot(SLOT_INIT, row)
+
+
+def scrub_read_slot(row):
+    return slot(SLOT_SCRUB_RD, row)
+
+
+def scrub_write_slot(word):
+    return slot(SLOT_SCRUB_WR, word)
+
+
+def scrub_check(word):
+    return unpack_fields(word, SCRUB_CHECK)
 
 
 def cpl_fields(word):

@@ -8,12 +8,14 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from dv.gen import generate, key_beside_rule, key_in_rule, random_key
 from dv.model.commands import Opcode
 from dv.model.formats import EMPTY_SLOT, FIELD_WIDTHS, Key, Lengths, Rule, SlotData
-from dv.model.secded import RULE_CODE
+from dv.model.secded import RULE_CODE, EccState
 from dv.model.units import expect_leaf
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, parameter, read, reset, start_clock
 
 LATENCY = 4
+# a scrub read's check is reported one cycle ahead of a key's tree result
+SCRUB_LATENCY = 3
 # key_i trails slot_i and walk_i by one cycle, as the lane's key register does
 KEY_DELAY = int(os.environ.get("ERY_KEY_DELAY", "1"))
 NODE_WR = layouts.TOKEN_OPS[Opcode.NODE_WR]
@@ -29,6 +31,8 @@ class LeafBench:
         self.tree = parameter(dut, "TREE", 1)
         self.rows = {}
         self.pending = {}
+        self.scrub_pending = {}
+        self.scrubs = 0
         self.edge = 0
         self.checked = 0
         self.keys = 0
@@ -69,9 +73,38 @@ class LeafBench:
     def lookup(self, key, row=None, ecc_err=False):
         return ("key", key, row, ecc_err)
 
-    def expected(self, key, row, ecc_err):
+    def scrub_read(self, row):
+        return ("scrub", row)
+
+    def scrub_write(self, tree, row, slot, data, flips=()):
+        kind, word, info = self.slot_write(tree, row, slot, data, flips)
+        return ("scrub_write", word, info)
+
+    def expected_scrub(self, row):
+        if row >= self.cfg.leaf_rows:
+            return None
+        contents = self.rows.get(row)
+        if contents is None or any(codeword is None for _, codeword in contents):
+            raise CheckError(f"row {row} was scrubbed before every slot of it was written")
+        single = uncorrectable = 0
+        fix_slot = None
+        for slot, (_, codeword) in enumerate(contents):
+            state = RULE_CODE.decode(codeword).state
+            if state == EccState.SINGLE:
+                single |= 1 << slot
+                if fix_slot is None:
+                    fix_slot = slot
+            elif state != EccState.CLEAN:
+                uncorrectable |= 1 << slot
+        want = {"valid": 1, "single": single, "uncorrectable": uncorrectable, "fix": int(fix_slot is not None)}
+        if fix_slot is not None:
+            want["fix_slot"] = fix_slot
+            want["fix_codeword"] = contents[fix_slot][1]
+        return want
+
+    def expected(self, key, row, ecc_err, err_uncorrectable=False):
         if ecc_err:
-            return {"ecc_err": 1}
+            return {"ecc_err": 1, "err_uncorrectable": int(err_uncorrectable)}
         if row is None:
             return {"hit": 0, "conflict": 0, "ecc_err": 0}
         contents = self.rows.get(row)
@@ -79,7 +112,9 @@ class LeafBench:
             raise CheckError(f"row {row} was read before every slot of it was written")
         result = expect_leaf(key, [data for data, _ in contents], [codeword for _, codeword in contents])
         if result.ecc:
-            return {"ecc_err": 1}
+            first_bad = next(slot for slot, (_, codeword) in enumerate(contents) if not RULE_CODE.is_clean(codeword))
+            state = RULE_CODE.decode(contents[first_bad][1]).state
+            return {"ecc_err": 1, "err_slot": first_bad, "err_uncorrectable": int(state != EccState.SINGLE)}
         flows = set(result.flows)
         if len(flows) > 1:
             return {"conflict": 1, "ecc_err": 0}
@@ -92,8 +127,18 @@ class LeafBench:
         if item is None:
             self.idle()
             return
-        if item[0] == "token":
-            self.dut.slot_i.value = layouts.token_slot(item[1])
+        if item[0] == "scrub":
+            self.scrubs += 1
+            self.dut.slot_i.value = layouts.scrub_read_slot(item[1])
+            self.dut.walk_i.value = 0
+            self.send_key(0)
+            want = self.expected_scrub(item[1])
+            if want is not None:
+                self.scrub_pending[sample_edge + SCRUB_LATENCY - 1] = (item[1], want)
+            return
+        if item[0] in ("token", "scrub_write"):
+            make = layouts.token_slot if item[0] == "token" else layouts.scrub_write_slot
+            self.dut.slot_i.value = make(item[1])
             self.dut.walk_i.value = 0
             self.send_key(0)
             if item[2] is not None:
@@ -111,11 +156,29 @@ class LeafBench:
         self.keys += 1
         self.dut.slot_i.value = layouts.key_slot(key, tag=self.keys & 0xFFFF, stamp=self.keys)
         self.send_key(layouts.pack_key(key))
+        uncorrectable = bool(ecc_err) and self.keys % 2 == 1
         self.dut.walk_i.value = layouts.walk(at_leaf=row is not None, row=row or 0, ecc_err=ecc_err,
-                                             err_level=1 if ecc_err else 0)
-        self.pending[sample_edge + LATENCY - 1] = (key, row, self.expected(key, row, ecc_err))
+                                             err_level=1 if ecc_err else 0, err_uncorrectable=uncorrectable)
+        self.pending[sample_edge + LATENCY - 1] = (key, row, self.expected(key, row, ecc_err, uncorrectable))
+
+    def compare_scrub(self):
+        # only the valid bit is reset, so the other fields are read only when a check is due
+        valid = self.dut.scrub_check_o._handle.get_signal_val_binstr()[0]
+        entry = self.scrub_pending.pop(self.edge, None)
+        if entry is None:
+            if valid != "0":
+                raise CheckError(f"edge {self.edge}: scrub check valid is {valid} with no scrub read of this tree's rows")
+            return
+        got = layouts.scrub_check(read(self.dut.scrub_check_o))
+        row, want = entry
+        wrong = {name: (got[name], value) for name, value in want.items() if got[name] != value}
+        if wrong:
+            detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
+            raise CheckError(f"edge {self.edge}: scrub of row {row}: {detail}")
+        self.outcomes["scrub_fix" if want["fix"] else "scrub"] += 1
 
     def compare(self):
+        self.compare_scrub()
         entry = self.pending.pop(self.edge, None)
         if entry is None:
             return
@@ -137,7 +200,7 @@ class LeafBench:
         """Drive `items` one per cycle; a generator sees the rows as of the item it yields."""
         source = iter(items)
         more = True
-        while more or (drain and self.pending):
+        while more or (drain and (self.pending or self.scrub_pending)):
             await FallingEdge(self.dut.clk)
             item = next(source, StopIteration) if more else None
             if item is StopIteration:
@@ -349,3 +412,38 @@ async def reset_in_traffic(dut):
         items += [bench.slot_write(bench.tree, row, rng.randrange(8), SlotData.of_rule(rule)),
                   bench.lookup(key_in_rule(rule, rng), row), bench.lookup(random_key(rng), row)]
     await bench.run(items)
+
+
+@cocotb.test()
+async def scrub_read_check_and_write(dut):
+    """Scrub reads report every slot's error class and carry the lowest correctable codeword; scrub writes land like tokens."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(16)
+    pool = rule_pool(bench.cfg, 16)
+    items = []
+    for _ in range(250):
+        row = rng.randrange(4)
+        for slot in rng.sample(range(bench.cfg.leaf_slots), rng.randrange(1, 4)):
+            flips = rng.sample(range(RULE_CODE.width), rng.choice((0, 1, 1, 2, 3)))
+            items.append(bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rng.choice(pool)), flips))
+        items.append(bench.scrub_read(row))
+        if rng.random() < 0.3:
+            items.append(bench.scrub_read(bench.cfg.leaf_rows + rng.randrange(8)))
+        rule = rng.choice(pool)
+        target = rng.randrange(bench.cfg.leaf_slots)
+        pattern = rng.randrange(3)
+        if pattern == 0:
+            items += [bench.scrub_write(bench.tree, row, target, SlotData.of_rule(rule)),
+                      bench.lookup(key_in_rule(rule, rng), row), bench.scrub_read(row)]
+        elif pattern == 1:
+            items += [bench.lookup(key_in_rule(rule, rng), row), bench.scrub_write(bench.tree ^ 1, row, target,
+                      SlotData.of_rule(rule)), bench.scrub_read(row), bench.lookup(random_key(rng), row)]
+        else:
+            items += [bench.scrub_read(row), bench.slot_write(bench.tree, row, target, SlotData.of_rule(rule)),
+                      bench.scrub_read(row), bench.lookup(key_in_rule(rule, rng), row)]
+    await bench.run(items)
+    dut._log.info("%d keys checked: %s", bench.checked, dict(bench.outcomes))
+    if bench.outcomes["scrub_fix"] < 50 or bench.outcomes["scrub"] < 10 or bench.outcomes["ecc"] < 20:
+        raise CheckError(f"too few scrub outcomes of some kind: {dict(bench.outcomes)}")

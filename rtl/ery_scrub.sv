@@ -1,0 +1,435 @@
+module ery_scrub #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
+    parameter type slot_t = ery_pkg::slot_t,
+    parameter type scrub_check_t = ery_pkg::scrub_check_t,
+    localparam int unsigned STAGES = CFG.levels + 2
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic               [31:0] scrub_period,
+    input  logic                      init_done,
+    output logic                      scrub_valid,
+    output logic                      scrub_urgent,
+    output slot_t                     scrub_slot,
+    input  logic                      scrub_ready,
+    input  slot_t                     admit_slot_i,
+    input  scrub_check_t              check_i     [CFG.trees][STAGES],
+    input  slot_t                     end_slot_i,
+    output logic                      event_valid,
+    output ery_pkg::elog_loc_t        event_loc,
+    output logic                      corrected
+);
+
+  localparam int unsigned TREES = CFG.trees;
+  localparam int unsigned SLOTS = ery_pkg::LEAF_SLOTS_C;
+  localparam int unsigned ROW_W = ery_pkg::ROW_W;
+  localparam int unsigned NODE_W = ery_pkg::NODE_W;
+  localparam int unsigned RULE_W = ery_pkg::RULE_W;
+  localparam int unsigned NODE_CW_W = ery_pkg::NODE_CW_W;
+  localparam int unsigned RULE_CW_W = ery_pkg::RULE_CW_W;
+  localparam int unsigned LAST_LEVEL_ROWS = ery_pkg::level_rows(CFG, CFG.levels);
+  localparam int unsigned NODE_ROWS_MAX =
+      (LAST_LEVEL_ROWS > CFG.level_rows_max) ? CFG.level_rows_max : LAST_LEVEL_ROWS;
+  localparam int unsigned TABLE_ROWS =
+      (CFG.leaf_rows > NODE_ROWS_MAX) ? CFG.leaf_rows : NODE_ROWS_MAX;
+  localparam int unsigned ROWS = (CFG.ovf_entries > TABLE_ROWS) ? CFG.ovf_entries : TABLE_ROWS;
+  localparam logic [ROW_W-1:0] ROW_LAST = ROW_W'(ROWS - 1);
+  localparam int unsigned ERRORS = STAGES * TREES * SLOTS;
+
+  if (ROWS > (1 << ROW_W) || TREES > ery_pkg::MAX_TREES_C) begin : g_bad_config
+    $error("ery_scrub: %0d rows or %0d trees outside the slot format", ROWS, TREES);
+  end
+
+  typedef enum logic [2:0] {
+    SCRUB_IDLE,
+    SCRUB_READ_REQ,
+    SCRUB_READ,
+    SCRUB_DECODE,
+    SCRUB_ENCODE,
+    SCRUB_WRITE_REQ,
+    SCRUB_WRITE
+  } scrub_state_e;
+
+  scrub_state_e                           state_q;
+  logic                                   transfer;
+  logic                                   read_sent;
+  logic                                   write_sent;
+
+  logic               [             31:0] elapsed_q;
+  logic               [             31:0] waited_q;
+  logic                                   due_q;
+  logic                                   overdue_q;
+
+  logic               [        ROW_W-1:0] row_q;
+  logic               [        ROW_W-1:0] next_row_q;
+
+  ery_pkg::token_t                        admit_token;
+  logic                                   row_hit;
+  logic                                   cancel_q;
+  logic                                   cancel_now;
+  logic                                   window_open;
+
+  ery_pkg::scrub_rd_t                     read_out;
+  ery_pkg::scrub_rd_t                     read_end;
+  logic                                   read_done;
+  logic                                   write_done;
+  logic                                   fix_leaf;
+  ery_pkg::scrub_rd_t                     fix_q;
+
+  logic               [       RULE_W-1:0] rule_data;
+  logic               [ery_pkg::RULE_R:0] rule_syndrome;
+  logic               [ery_pkg::NODE_R:0] node_syndrome;
+  logic               [              2:0] rule_err;
+  logic               [              2:0] node_err;
+  logic               [       NODE_W-1:0] node_data;
+  logic               [       RULE_W-1:0] fixed_data_q;
+  logic               [    RULE_CW_W-1:0] rule_codeword;
+  logic               [    NODE_CW_W-1:0] node_codeword;
+  logic               [    RULE_CW_W-1:0] fixed_codeword_q;
+  ery_pkg::token_t                        write_token;
+
+  logic               [       ERRORS-1:0] pending_q;
+  logic               [       ERRORS-1:0] uncorrectable_q;
+  logic               [       ERRORS-1:0] reported;
+  logic               [       ERRORS-1:0] reported_uncorrectable;
+  logic               [       ERRORS-1:0] first;
+  logic                                   any_pending;
+  ery_pkg::elog_loc_t                     first_loc;
+
+  // error position in the pending vectors: stage, then tree, then slot
+  function automatic int unsigned error_index(int unsigned stage, int unsigned tree,
+                                              int unsigned slot);
+    return (stage * TREES + tree) * SLOTS + slot;
+  endfunction
+
+  function automatic logic [ery_pkg::LEVEL_W-1:0] stage_level(int unsigned stage);
+    return (stage == STAGES - 1) ? ery_pkg::ELOG_LEVEL_LEAF : ery_pkg::LEVEL_W'(stage);
+  endfunction
+
+  // pacing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elapsed_q <= '0;
+      waited_q  <= '0;
+      due_q     <= 1'b0;
+      overdue_q <= 1'b0;
+    end else begin
+      if (read_sent) begin
+        elapsed_q <= 32'd1;
+      end else if (elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+
+      if (state_q != SCRUB_READ_REQ) begin
+        waited_q <= '0;
+      end else if (waited_q != '1) begin
+        waited_q <= waited_q + 1'b1;
+      end
+
+      due_q     <= (scrub_period != '0) && (elapsed_q >= scrub_period);
+      overdue_q <= (state_q == SCRUB_READ_REQ) && (waited_q >= scrub_period);
+    end
+  end
+
+  // cancel window
+  // any write aimed at the row index cancels, whatever its table, from the cycle after the scrub
+  // read left admission up to the cycle in which the scrub write would leave it
+  assign admit_token = ery_pkg::slot_token(admit_slot_i);
+  assign row_hit = (admit_slot_i.kind == ery_pkg::SLOT_TOKEN)
+      && (admit_token.op inside {ery_pkg::TOK_NODE_WR, ery_pkg::TOK_SLOT_WR, ery_pkg::TOK_OVF_WR})
+      && (admit_token.row == row_q);
+  assign window_open = state_q inside {SCRUB_READ, SCRUB_DECODE, SCRUB_ENCODE, SCRUB_WRITE_REQ};
+  assign cancel_now = cancel_q || (window_open && row_hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else if (read_sent) begin
+      cancel_q <= 1'b0;
+    end else if (window_open && row_hit) begin
+      cancel_q <= 1'b1;
+    end
+  end
+
+  // requests towards admission
+  assign read_out = '{
+          found: 1'b0,
+          tree: '0,
+          level: '0,
+          slot: '0,
+          codeword: '0,
+          row: next_row_q
+      };
+
+  assign write_token = '{
+          op: fix_leaf ? ery_pkg::TOK_SLOT_WR : ery_pkg::TOK_NODE_WR,
+          tree: fix_q.tree,
+          level: fix_leaf ? '0 : fix_q.level,
+          row: row_q,
+          slot: fix_leaf ? fix_q.slot : '0,
+          data: fixed_codeword_q,
+          cpl_tag: '0,
+          last: 1'b1,
+          batch_len: '0
+      };
+
+  always_comb begin
+    scrub_valid  = 1'b0;
+    scrub_urgent = 1'b0;
+    scrub_slot   = ery_pkg::make_scrub_rd_slot(read_out);
+    if (state_q == SCRUB_READ_REQ) begin
+      scrub_valid  = 1'b1;
+      scrub_urgent = overdue_q;
+    end else if (state_q == SCRUB_WRITE_REQ) begin
+      scrub_valid  = !cancel_now;
+      scrub_urgent = 1'b1;
+      scrub_slot   = ery_pkg::make_scrub_wr_slot(write_token);
+    end
+  end
+
+  assign transfer   = scrub_valid && scrub_ready;
+  assign read_sent  = transfer && (state_q == SCRUB_READ_REQ);
+  assign write_sent = transfer && (state_q == SCRUB_WRITE_REQ);
+
+  // end of the lane
+  assign read_end   = ery_pkg::slot_scrub_rd(end_slot_i);
+  assign read_done  = (state_q == SCRUB_READ) && (end_slot_i.kind == ery_pkg::SLOT_SCRUB_RD);
+  assign write_done = (state_q == SCRUB_WRITE) && (end_slot_i.kind == ery_pkg::SLOT_SCRUB_WR);
+
+  always_ff @(posedge clk) begin
+    if (read_done) begin
+      fix_q <= read_end;
+    end
+  end
+
+  // correction
+  // the codeword is decoded and encoded again, so a flipped check bit is rewritten as well
+  assign fix_leaf = (fix_q.level == ery_pkg::ELOG_LEVEL_LEAF);
+
+  ery_secded_dec #(
+      .DATA_W(RULE_W)
+  ) u_rule_dec (
+      .codeword  (fix_q.codeword),
+      .data      (rule_data),
+      .syndrome  (rule_syndrome),
+      .err_any   (rule_err[0]),
+      .err_single(rule_err[1]),
+      .err_double(rule_err[2])
+  );
+
+  ery_secded_dec #(
+      .DATA_W(NODE_W)
+  ) u_node_dec (
+      .codeword  (fix_q.codeword[NODE_CW_W-1:0]),
+      .data      (node_data),
+      .syndrome  (node_syndrome),
+      .err_any   (node_err[0]),
+      .err_single(node_err[1]),
+      .err_double(node_err[2])
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == SCRUB_DECODE) begin
+      fixed_data_q <= fix_leaf ? rule_data : RULE_W'(node_data);
+    end
+  end
+
+  ery_secded_enc #(
+      .DATA_W(RULE_W)
+  ) u_rule_enc (
+      .data    (fixed_data_q),
+      .codeword(rule_codeword)
+  );
+
+  ery_secded_enc #(
+      .DATA_W(NODE_W)
+  ) u_node_enc (
+      .data    (fixed_data_q[NODE_W-1:0]),
+      .codeword(node_codeword)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == SCRUB_ENCODE) begin
+      fixed_codeword_q <= fix_leaf ? rule_codeword : RULE_CW_W'(node_codeword);
+    end
+  end
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= SCRUB_IDLE;
+      row_q      <= '0;
+      next_row_q <= '0;
+      corrected  <= 1'b0;
+    end else begin
+      corrected <= write_done;
+      unique case (state_q)
+        SCRUB_IDLE: begin
+          if (init_done && due_q && !any_pending) begin
+            state_q <= SCRUB_READ_REQ;
+          end
+        end
+        SCRUB_READ_REQ: begin
+          if (read_sent) begin
+            state_q    <= SCRUB_READ;
+            row_q      <= next_row_q;
+            next_row_q <= (next_row_q == ROW_LAST) ? '0 : next_row_q + 1'b1;
+          end
+        end
+        SCRUB_READ: begin
+          if (read_done) begin
+            state_q <= (read_end.found && !cancel_now) ? SCRUB_DECODE : SCRUB_IDLE;
+          end
+        end
+        SCRUB_DECODE: begin
+          state_q <= cancel_now ? SCRUB_IDLE : SCRUB_ENCODE;
+        end
+        SCRUB_ENCODE: begin
+          state_q <= cancel_now ? SCRUB_IDLE : SCRUB_WRITE_REQ;
+        end
+        SCRUB_WRITE_REQ: begin
+          if (write_sent) begin
+            state_q <= SCRUB_WRITE;
+          end else if (cancel_now) begin
+            state_q <= SCRUB_IDLE;
+          end
+        end
+        SCRUB_WRITE: begin
+          if (write_done) begin
+            state_q <= SCRUB_IDLE;
+          end
+        end
+        default: state_q <= SCRUB_IDLE;
+      endcase
+    end
+  end
+
+  // error reports
+  // one scrub read is in the lane at a time and each stage reports once, so the reports of a read
+  // gather in one vector that drains one event per cycle before the next read is sent
+  always_comb begin
+    reported = '0;
+    reported_uncorrectable = '0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (check_i[tree][stage].valid) begin
+            reported[error_index(stage, tree, slot)] = check_i[tree][stage].single[slot] ||
+                check_i[tree][stage].uncorrectable[slot];
+            reported_uncorrectable[error_index(stage, tree, slot)] =
+                check_i[tree][stage].uncorrectable[slot];
+          end
+        end
+      end
+    end
+  end
+
+  assign any_pending = |pending_q;
+
+  always_comb begin
+    first = '0;
+    for (int index = ERRORS - 1; index >= 0; index--) begin
+      if (pending_q[index]) begin
+        first = '0;
+        first[index] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    first_loc = '0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      for (int unsigned tree = 0; tree < TREES; tree++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (first[error_index(stage, tree, slot)]) begin
+            first_loc.tree |= ery_pkg::TREE_W'(tree);
+            first_loc.level |= stage_level(stage);
+            first_loc.slot |= ery_pkg::SLOT_W'(slot);
+            first_loc.uncorrectable |= uncorrectable_q[error_index(stage, tree, slot)];
+          end
+        end
+      end
+    end
+    first_loc.source = ery_pkg::ELOG_SCRUB;
+    first_loc.lane   = 1'(LANE);
+    first_loc.row    = 16'(row_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      uncorrectable_q <= '0;
+      event_valid <= 1'b0;
+    end else begin
+      pending_q <= (pending_q & ~first) | reported;
+      uncorrectable_q <= (uncorrectable_q & ~first) | reported_uncorrectable;
+      event_valid <= any_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_pending) begin
+      event_loc <= first_loc;
+    end
+  end
+
+  logic unused_scrub;
+  assign unused_scrub = ^{
+    fix_q.found,
+    fix_q.row,
+    rule_syndrome,
+    node_syndrome,
+    rule_err,
+    node_err,
+    read_end.row,
+    admit_token.tree,
+    admit_token.level,
+    admit_token.slot,
+    admit_token.data,
+    admit_token.cpl_tag,
+    admit_token.last,
+    admit_token.batch_len,
+    admit_slot_i.payload,
+    end_slot_i.payload
+  };
+
+`ifndef SYNTHESIS
+  reports_only_while_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) (|reported) |-> state_q == SCRUB_READ);
+
+  report_never_repeats :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(reported & pending_q)));
+
+  read_only_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !any_pending);
+
+  own_slots_only_when_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD |-> $past(
+      read_sent
+  ));
+
+  write_only_when_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_slot_i.kind == ery_pkg::SLOT_SCRUB_WR |-> $past(
+      write_sent
+  ));
+
+  read_returns_its_row :
+  assert property (@(posedge clk) disable iff (!rst_n) read_done |-> read_end.row == row_q);
+
+  write_carries_single_error_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done && read_end.found |-> read_end.level <= ery_pkg::LEVEL_W'(CFG.levels)
+          || read_end.level == ery_pkg::ELOG_LEVEL_LEAF);
+
+  request_stable_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ |=> scrub_valid
+          && $stable(
+      scrub_slot
+  ));
+`endif
+
+endmodule
