@@ -15,7 +15,17 @@ module ery_admit #(
     output logic                                       tok_pop,
     input  logic                                       res_credit_return,
     input  logic   [                              7:0] token_share,
+    input  logic   [                              7:0] maint_share,
+    input  logic                                       tables_init_done,
     output logic                                       init_done,
+    input  logic                                       scrub_valid,
+    input  logic                                       scrub_urgent,
+    input  slot_t                                      scrub_slot,
+    output logic                                       scrub_ready,
+    input  logic                                       gap_req,
+    input  logic                                       gap_bank,
+    output logic                                       gap_grant,
+    output logic                                       phase_o,
     output slot_t                                      slot_out
 );
 
@@ -57,12 +67,36 @@ module ery_admit #(
   logic                [      CREDIT_W-1:0] result_credit_next;
 
   logic                [         ROW_W-1:0] init_row_q;
-  logic                                     init_done_q;
+  logic                                     walk_done_q;
   logic                                     init_last;
+  logic                                     running;
+  logic                                     phase_q;
 
   logic                [       SHARE_W-1:0] share_count_q;
   logic                                     share_odd_q;
   logic                                     tick;
+  logic                                     token_tick;
+
+  logic                [       SHARE_W-1:0] maint_ticks_q;
+  logic                [       SHARE_W-1:0] maint_every;
+  logic                                     opportunity;
+  logic                                     opportunity_parity_q;
+  logic                                     scrub_eligible;
+  logic                                     gap_eligible;
+  logic                                     maint_take;
+  logic                                     maint_take_scrub;
+  logic                                     maint_turn_q;
+  logic                                     maint_owed_q;
+  logic                                     maint_parity_q;
+  logic                                     maint_scrub_q;
+  logic                                     maint_start;
+  logic                                     maint_hold_q;
+  logic                                     in_maint_q;
+  logic                                     free_gap;
+  logic                                     free_scrub;
+  logic                                     maint_scrub_slot;
+  logic                                     gap_slot;
+  logic                                     gap_grant_q;
 
   logic                [TOKEN_CREDIT_W-1:0] token_credit_q;
   logic                [   TOKEN_SUM_W-1:0] token_credit_sum;
@@ -95,7 +129,8 @@ module ery_admit #(
 
   assign accept = s_key_tvalid && ready_q;
   assign s_key_tready = ready_q;
-  assign init_done = init_done_q;
+  assign running = walk_done_q && tables_init_done;
+  assign init_done = running;
 
   // result credits
   // a pop's credit is counted in the pop cycle with no register on the way, because
@@ -111,34 +146,103 @@ module ery_admit #(
   end
 
   // init sweep
-  assign init_last = !init_done_q && (init_row_q == INIT_LAST);
+  // the other tables (the statistics banks) may take longer, so admission opens only once every
+  // walk is done
+  assign init_last = !walk_done_q && (init_row_q == INIT_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_row_q  <= '0;
-      init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
+      walk_done_q <= 1'b0;
+    end else if (!walk_done_q) begin
       init_row_q  <= init_row_q + 1'b1;
-      init_done_q <= init_last;
+      walk_done_q <= init_last;
     end
   end
+
+  // cycle phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !phase_q;
+    end
+  end
+
+  assign phase_o = phase_q;
 
   // token share ticks
   // ticks fall at k*N + (k mod 2) from init_done on, so that the reserved slot alternates
   // between even and odd cycles
-  assign tick = init_done_q && (share_count_q == '0);
+  assign tick = running && (share_count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       share_count_q <= '0;
       share_odd_q   <= 1'b0;
-    end else if (init_done_q) begin
+    end else if (running) begin
       if (tick) begin
         share_count_q <= share_odd_q ? SHARE_W'(token_share) - SHARE_W'(2) : SHARE_W'(token_share);
         share_odd_q   <= !share_odd_q;
       end else begin
         share_count_q <= share_count_q - 1'b1;
       end
+    end
+  end
+
+  // maintenance share
+  // every M-th tick is a maintenance opportunity, and successive opportunities serve alternate
+  // parities. an overdue scrub takes an opportunity of either parity, a statistics gap only one
+  // of its bank's parity. a taken opportunity spends the tick's credit on a reserved slot of
+  // that parity, otherwise the credit goes to tokens as usual.
+  assign maint_every = (maint_share < 8'd2) ? SHARE_W'(2) : SHARE_W'(maint_share);
+  assign opportunity = tick && (maint_ticks_q >= maint_every - 1'b1);
+  assign scrub_eligible = scrub_valid && scrub_urgent;
+  assign gap_eligible = gap_req && (gap_bank == opportunity_parity_q);
+  assign maint_take = opportunity && (scrub_eligible || gap_eligible);
+  assign maint_take_scrub = scrub_eligible && (!gap_eligible || maint_turn_q);
+  assign token_tick = tick && !maint_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_ticks_q <= '0;
+      opportunity_parity_q <= 1'b0;
+      maint_turn_q <= 1'b0;
+      maint_owed_q <= 1'b0;
+      maint_parity_q <= 1'b0;
+      maint_scrub_q <= 1'b0;
+    end else begin
+      if (opportunity) begin
+        maint_ticks_q <= '0;
+        opportunity_parity_q <= !opportunity_parity_q;
+      end else if (tick && maint_ticks_q != '1) begin
+        maint_ticks_q <= maint_ticks_q + 1'b1;
+      end
+
+      if (maint_take) begin
+        maint_owed_q   <= 1'b1;
+        maint_parity_q <= opportunity_parity_q;
+        maint_scrub_q  <= maint_take_scrub;
+        if (scrub_eligible && gap_eligible) begin
+          maint_turn_q <= !maint_turn_q;
+        end
+      end else if (maint_start) begin
+        maint_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  // a reservation made now holds tready low in the next cycle and reaches slot_out two cycles
+  // later, three phase toggles from now
+  assign maint_start = maint_owed_q && (!phase_q == maint_parity_q) && !run_continue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_hold_q <= 1'b0;
+      in_maint_q   <= 1'b0;
+    end else begin
+      maint_hold_q <= maint_start;
+      in_maint_q   <= maint_hold_q;
     end
   end
 
@@ -154,8 +258,8 @@ module ery_admit #(
   assign run_continue = (run_left_q != '0);
   assign key_waiting = s_key_tvalid && (result_credit_next != '0);
   assign credit_ok = TOKEN_SUM_W'(token_credit_q) >= TOKEN_SUM_W'(head_len);
-  assign run_start = init_done_q && !run_continue && tok_valid && !tok_pop && credit_ok
-      && (batch_head || key_waiting);
+  assign run_start = running && !run_continue && tok_valid && !tok_pop && credit_ok
+      && !maint_owed_q && !maint_start && (batch_head || key_waiting);
   assign hold_next = run_continue || run_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,9 +277,9 @@ module ery_admit #(
   end
 
   // token credit
-  assign earn_idle = in_free_q && !idle_pop;
+  assign earn_idle = in_free_q && !idle_pop && !free_gap && !free_scrub;
   assign spend = run_start ? TOKEN_SUM_W'(head_len) : '0;
-  assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(tick)
+  assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(token_tick)
       + TOKEN_SUM_W'(earn_idle) - spend;
   assign token_credit_next = (token_credit_sum > TOKEN_CREDIT_CAP) ?
       TOKEN_CREDIT_W'(CFG.max_batch) : token_credit_sum[TOKEN_CREDIT_W-1:0];
@@ -189,7 +293,8 @@ module ery_admit #(
   end
 
   // key tready
-  assign ready_next = (init_done_q || init_last) && !hold_next && (result_credit_next != '0);
+  assign ready_next = (walk_done_q || init_last) && tables_init_done && !hold_next && !maint_start
+      && (result_credit_next != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +320,7 @@ module ery_admit #(
     end else begin
       in_key_q   <= accept;
       in_token_q <= hold_q;
-      in_free_q  <= init_done_q && !hold_q && !accept;
+      in_free_q  <= running && !hold_q && !maint_hold_q && !accept;
     end
   end
 
@@ -236,6 +341,24 @@ module ery_admit #(
     end
   end
 
+  // maintenance slots
+  // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub
+  assign free_gap = in_free_q && !idle_pop && gap_req && (gap_bank == !phase_q);
+  assign free_scrub = in_free_q && !idle_pop && !free_gap && scrub_valid;
+  assign maint_scrub_slot = (in_maint_q && maint_scrub_q && scrub_valid) || free_scrub;
+  assign gap_slot = (in_maint_q && !maint_scrub_q) || free_gap;
+  assign scrub_ready = maint_scrub_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_grant_q <= 1'b0;
+    end else begin
+      gap_grant_q <= gap_slot && gap_req;
+    end
+  end
+
+  assign gap_grant = gap_grant_q;
+
   // slot select
   always_comb begin
     key_stamped = ery_pkg::key_slot_t'(in_payload_q[KEY_SLOT_W-1:0]);
@@ -245,8 +368,10 @@ module ery_admit #(
       slot_next = ery_pkg::make_key_slot(key_stamped);
     end else if (in_token_q) begin
       slot_next = ery_pkg::make_token_slot(token_t'(in_payload_q[TOKEN_W-1:0]));
-    end else if (!init_done_q) begin
+    end else if (!walk_done_q) begin
       slot_next = ery_pkg::make_init_slot(init_row_q);
+    end else if (maint_scrub_slot) begin
+      slot_next = scrub_slot;
     end else if (idle_pop) begin
       slot_next = ery_pkg::make_token_slot(tok_head);
     end else begin
@@ -281,7 +406,29 @@ module ery_admit #(
   )));
 
   ready_only_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_key_tready |-> init_done_q);
+  assert property (@(posedge clk) disable iff (!rst_n) s_key_tready |-> running);
+
+  maintenance_not_beside_token_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !(maint_hold_q && hold_q));
+
+  maintenance_slot_at_its_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      in_maint_q
+  ) |-> phase_o == $past(
+      maint_parity_q, 3
+  ));
+
+  gap_on_its_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gap_grant |-> phase_o == gap_bank && slot_out.kind == ery_pkg::SLOT_BUBBLE);
+
+  scrub_slot_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid |-> scrub_slot.kind inside {ery_pkg::SLOT_SCRUB_RD, ery_pkg::SLOT_SCRUB_WR});
+
+  scrub_only_into_empty_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_ready |-> !in_key_q && !in_token_q && !idle_pop && walk_done_q);
 
   token_credit_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -305,7 +452,7 @@ module ery_admit #(
       tok_valid |-> tok_head.batch_len <= BATCH_LEN_W'(CFG.max_batch));
 
   token_share_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done_q |-> token_share >= 8'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> token_share >= 8'd2);
 `endif
 
 endmodule
