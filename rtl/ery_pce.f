@@ -14,6 +14,8 @@ ery_tree.sv
 ery_stats.sv
 ery_merge.sv
 ery_lane.sv
+ery_scrub.sv
+ery_err_log.sv
 ery_cmd_fetch.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv

@@ -1,0 +1,253 @@
+import random
+from collections import OrderedDict
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dv.model.elog import LOG_ENTRIES, Location
+from dv.unit.common import CheckError, read, reset, start_clock
+
+PORTS = 7
+COUNT_MAX = 0xFFFF
+# the log takes an event two cycles after the edge that samples it, and a pop one cycle after
+EVENT_DELAY = 2
+POP_DELAY = 1
+
+
+class LogModel:
+    """The error log in event order: a pop sampled at an edge goes ahead of the events of that edge."""
+
+    def __init__(self):
+        self.entries = OrderedDict()
+        self.dropped = 0
+        self.uncorrected = 0
+        self.corrected = 0
+
+    def pop(self):
+        if self.entries:
+            self.entries.popitem(last=False)
+
+    def events(self, edge, locations):
+        weights = OrderedDict()
+        for location in locations:
+            weights[location] = weights.get(location, 0) + 1
+        changed = False
+        for location, weight in weights.items():
+            if location in self.entries:
+                count, time = self.entries[location]
+                self.entries[location] = (min(count + weight, COUNT_MAX), time)
+            elif len(self.entries) < LOG_ENTRIES:
+                self.entries[location] = (weight - 1, edge + 1)
+                changed = True
+            else:
+                self.dropped = min(self.dropped + weight, COUNT_MAX)
+                changed = True
+        self.uncorrected += sum(location.uncorrectable for location in locations)
+        return changed
+
+    def view(self):
+        if not self.entries:
+            return {"entries": 0, "dropped": self.dropped, "head_loc": 0, "head_count": 0, "head_time": 0}
+        location, (count, time) = next(iter(self.entries.items()))
+        return {"entries": len(self.entries), "dropped": self.dropped, "head_loc": location.pack(),
+                "head_count": count, "head_time": time}
+
+
+class LogBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = LogModel()
+        self.edge = 0
+        self.schedule = {}
+        self.views = {}
+        self.counters = {}
+        self.irq = {}
+        self.sizes = {}
+        self.pops = set()
+        self.checked = 0
+
+    async def start(self):
+        self.idle()
+        await start_clock(self.dut)
+        await reset(self.dut)
+
+    def idle(self):
+        self.dut.event_valid.value = 0
+        self.dut.event_loc.value = 0
+        self.dut.corrected.value = 0
+        self.dut.pop.value = 0
+        self.dut.timestamp.value = self.edge
+
+    def size_before(self, edge):
+        return self.sizes.get(edge, 0)
+
+    def drive(self, events, corrected=0, pop=False):
+        """Drive one cycle; `events` maps a port to a Location."""
+        sample = self.edge + 1
+        valid = 0
+        word = 0
+        for port, location in events.items():
+            valid |= 1 << port
+            word |= location.pack() << (32 * port)
+        self.dut.event_valid.value = valid
+        self.dut.event_loc.value = word
+        self.dut.corrected.value = corrected
+        # the block ignores a pop of an empty log, and only sees entries old enough to be held
+        pending = sum(1 for edge in (sample - 2, sample - 1) if edge in self.pops)
+        pop = pop and self.size_before(sample - EVENT_DELAY - 1) - pending > 0
+        self.dut.pop.value = int(pop)
+        self.dut.timestamp.value = self.edge
+        if pop:
+            self.model.pop()
+            self.pops.add(sample)
+        # what the block shows one edge later: the pops up to this one and the events up to the one before
+        self.views[sample + POP_DELAY] = self.model.view()
+        ordered = [events[port] for port in sorted(events)]
+        changed = self.model.events(sample, ordered)
+        self.model.corrected += bin(corrected).count("1")
+        self.sizes[sample] = len(self.model.entries)
+        self.counters[sample + 1] = (self.model.corrected, self.model.uncorrected)
+        self.irq[sample + EVENT_DELAY] = changed
+        return pop
+
+    def check(self):
+        want = self.views.pop(self.edge, None)
+        if want is not None:
+            got = {name: read(getattr(self.dut, name)) for name in want}
+            wrong = {name: (got[name], value) for name, value in want.items() if got[name] != value}
+            if wrong:
+                detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
+                raise CheckError(f"edge {self.edge}: {detail}")
+            self.checked += 1
+        counts = self.counters.pop(self.edge, None)
+        if counts is not None:
+            got = (read(self.dut.ecc_corrected), read(self.dut.ecc_uncorrected))
+            if got != counts:
+                raise CheckError(f"edge {self.edge}: ECC counters {got}, expected {counts}")
+        irq = self.irq.pop(self.edge, None)
+        if irq is not None and read(self.dut.irq_event) != int(irq):
+            raise CheckError(f"edge {self.edge}: irq_event {read(self.dut.irq_event)}, expected {int(irq)}")
+
+    async def step(self, events=None, corrected=0, pop=False):
+        await FallingEdge(self.dut.clk)
+        popped = self.drive(events or {}, corrected, pop)
+        await RisingEdge(self.dut.clk)
+        self.edge += 1
+        await ReadOnly()
+        self.check()
+        return popped
+
+    async def drain(self):
+        for _ in range(EVENT_DELAY + 3):
+            await self.step()
+
+
+def location_pool(rng, count):
+    pool = set()
+    while len(pool) < count:
+        pool.add(Location(rng.randrange(4), rng.randrange(2), rng.randrange(2), rng.randrange(9),
+                          rng.choice((0, 1, 4, 11, 12, 13, 15)), rng.randrange(8), rng.randrange(1 << 11)))
+    return sorted(pool, key=Location.pack)
+
+
+@cocotb.test()
+async def repeats_merge_and_order_holds(dut):
+    """Events of a few locations in every port merge into one entry each, oldest first, with exact counts."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(21)
+    pool = location_pool(rng, 10)
+    for _ in range(600):
+        events = {port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.4}
+        await bench.step(events, corrected=rng.randrange(4))
+    await bench.drain()
+    if read(dut.entries) != 10 or read(dut.dropped) != 0:
+        raise CheckError(f"{read(dut.entries)} entries and {read(dut.dropped)} drops for 10 locations")
+
+
+@cocotb.test()
+async def full_log_drops_and_counts(dut):
+    """Past 16 locations every new event is dropped and counted, repeats of held ones still merge."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(22)
+    pool = location_pool(rng, 40)
+    for _ in range(400):
+        events = {port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.5}
+        await bench.step(events)
+    await bench.drain()
+    if read(dut.dropped) == 0:
+        raise CheckError("no event was dropped with 40 locations")
+
+
+@cocotb.test()
+async def pops_against_traffic(dut):
+    """Pops at any distance from events of the head's location, including back to back pops."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(23)
+    pool = location_pool(rng, 24)
+    pops = 0
+    for cycle in range(3000):
+        hot = list(bench.model.entries)[:2]
+        events = {}
+        for port in range(PORTS):
+            pick = rng.random()
+            if pick < 0.25 and hot:
+                events[port] = rng.choice(hot)
+            elif pick < 0.45:
+                events[port] = rng.choice(pool)
+        burst = cycle % 200 > 190
+        popped = await bench.step(events, pop=burst or rng.random() < 0.15)
+        pops += int(popped)
+    await bench.drain()
+    dut._log.info("%d pops, %d views checked, %d dropped", pops, bench.checked, bench.model.dropped)
+    if pops < 300:
+        raise CheckError(f"only {pops} pops")
+
+
+@cocotb.test()
+async def hot_location_after_full(dut):
+    """A location repeated every cycle while the log is full gets an entry once a pop frees one."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(24)
+    pool = location_pool(rng, 17)
+    for location in pool[:16]:
+        await bench.step({rng.randrange(PORTS): location})
+    hot = pool[16]
+    for _ in range(20):
+        await bench.step({0: hot, 3: hot})
+    await bench.step({0: hot}, pop=True)
+    for _ in range(20):
+        await bench.step({0: hot, 6: hot})
+    await bench.drain()
+    if hot not in bench.model.entries:
+        raise CheckError("the model did not take the hot location")
+
+
+@cocotb.test()
+async def reset_clears_everything(dut):
+    """A reset in traffic empties the log and clears every count."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(25)
+    pool = location_pool(rng, 30)
+    for _ in range(100):
+        await bench.step({port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.5}, corrected=3)
+    await FallingEdge(dut.clk)
+    bench.idle()
+    await reset(dut)
+    bench.model = LogModel()
+    bench.views.clear()
+    bench.counters.clear()
+    bench.irq.clear()
+    bench.sizes.clear()
+    for _ in range(3):
+        await bench.step()
+    for name in ("entries", "dropped", "head_loc", "head_count", "head_time", "ecc_corrected", "ecc_uncorrected"):
+        if read(getattr(dut, name)) != 0:
+            raise CheckError(f"{name} is {read(getattr(dut, name))} after reset")
+    for _ in range(100):
+        await bench.step({port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.3}, corrected=1)
+    await bench.drain()
