@@ -16,7 +16,7 @@ from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_scrub
 
 FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
-SPREAD = [5 + 64 * index for index in range(16)]
+SPREAD = [5 + 65 * index for index in range(16)]
 SPARE_ROW = 9
 
 

@@ -14,7 +14,7 @@ from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, counter_banks, sample_swe
 CLOCK_HZ = 575e6
 COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
-SPREAD = [5 + 64 * index for index in range(16)]
+SPREAD = [5 + 65 * index for index in range(16)]
 
 
 def push_keys(env, lane, rules, count, rng):
