@@ -366,8 +366,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``MaintenanceProgressTest``
      - export records and a scrub correction under saturated hits and updates, at least seven keys in
        eight cycles in each lane, measured
-     - keys in every cycle hitting 16 flows spread over the index range, 40 writes outstanding, a
-       single-bit error in a row that no key reads, 8,000 cycles
+     - keys in every cycle hitting eight flows, started when a sweep pass has just passed a marker flow
+       below them, 40 writes outstanding, a single-bit error in a row that no key reads, 8,000 cycles
      - the specification's target, statistics model
    * - ``protect``
      - ``ScrubResetTest``
@@ -424,7 +424,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``SweepProgressTest``
      - every flow exported under saturated hits and updates, the sweep pass time measured, seven keys in
        eight cycles
-     - keys in every cycle on 16 flows spread over the index range, 40 writes outstanding, MAINT_SHARE 2
+     - keys in every cycle on eight flows from 5 to 96, started as a pass passes a marker flow, 40
+       writes outstanding, MAINT_SHARE 2. The pass time is the time per flow times the flows.
      - statistics model, the specification's target
    * - ``stats_top``
      - ``ExportFullTest``

@@ -314,8 +314,15 @@ class ExtEnv(EryEnv):
         if problems:
             self.bench.fail(f"{len(problems)} statistics mismatches: " + "; ".join(problems[:8]))
 
-    async def wait_records(self, predicate, limit, what):
-        await self.bench.wait_until(predicate, limit, what)
+    # Under saturated hits the sweep moves only through maintenance slots, so a full pass is long. A test
+    # that needs the sweep near the low flow indices hits `marker` lightly in lane 0 and starts once its
+    # record shows that a pass has just passed it.
+    async def after_marker(self, rule, limit):
+        before = sum(1 for _, record in self.export.records if record.flow == rule.flow)
+        self.keys([rule], rate=0.05, lanes=(0,))
+        await self.bench.wait_until(
+            lambda: sum(1 for _, record in self.export.records if record.flow == rule.flow) > before,
+            limit, f"a record of the marker flow {rule.flow}")
 
     # error log
 

@@ -16,7 +16,6 @@ from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_scrub
 
 FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
-SPREAD = [5 + 65 * index for index in range(16)]
 SPARE_ROW = 9
 
 
@@ -362,10 +361,11 @@ class MaintenanceProgressTest(ExtTest):
         bench = env.bench
         await env.setup(inject=True, scrub=1, sweep=1, maint=2)
         tree = PortTree(0, base_row=4)
-        await env.install(tree, SPREAD)
+        await env.install(tree, [1] + FLOWS)
         place = (1, LEVEL_LEAF, 1, 3)
         await env.load([slot_write(1, 3, 1, EMPTY_SLOT, inject=[9])])
-        env.keys([tree.rule(flow) for flow in SPREAD], rate=1.0)
+        await env.after_marker(tree.rule(1), 20_000)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
         spare = env.cfg.spare
         writes = (slot_write(spare, 10 + (i // 8) % 16, i % 8, Rule(i % 64 + 100, Key(), Lengths()))
                   for i in range(100_000))
@@ -388,7 +388,7 @@ class MaintenanceProgressTest(ExtTest):
                          window)
         for lane, count in enumerate(keys):
             bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
-        bench.check(exported >= 2, f"{exported} export records in {window} cycles of saturated hits")
+        bench.check(exported >= len(FLOWS), f"{exported} export records in {window} cycles of saturated hits")
         bench.check(corrected == 2, f"ECC_CORRECTED reads {corrected}, the planted error was not corrected")
 
         await env.wait_commands(limit=20_000)

@@ -14,7 +14,7 @@ from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, counter_banks, sample_swe
 CLOCK_HZ = 575e6
 COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
-SPREAD = [5 + 65 * index for index in range(16)]
+SPREAD = [5 + 13 * index for index in range(8)]
 
 
 def push_keys(env, lane, rules, count, rng):
@@ -329,14 +329,15 @@ class SweepProgressTest(ExtTest):
         bench = env.bench
         await env.setup(sweep=1, maint=2)
         tree = PortTree(0, base_row=4)
-        await env.install(tree, SPREAD)
+        await env.install(tree, [1] + SPREAD)
         writes = SpareWrites(env)
+        await env.after_marker(tree.rule(1), 20_000)
         env.keys([tree.rule(flow) for flow in SPREAD], rate=1.0)
         await bench.wait(200)
         start = bench.cycle
         accepted = [source.stats.accepted for source in env.sources]
         first = {}
-        while len(first) < len(SPREAD) and bench.cycle - start < 60_000:
+        while len(first) < len(SPREAD) and bench.cycle - start < 40_000:
             writes.top_up()
             await bench.wait(32)
             for cycle, record in env.export.records[-64:]:
@@ -348,8 +349,7 @@ class SweepProgressTest(ExtTest):
         bench.check(not missing, f"flows {missing} not exported in {window} cycles of saturated hits")
 
         order = sorted(first, key=first.get)
-        span = sum((b - a) % env.cfg.flows for a, b in zip(order, order[1:]))
-        per_flow = (first[order[-1]] - first[order[0]]) / max(1, span)
+        per_flow = (first[order[-1]] - first[order[0]]) / max(1, order[-1] - order[0])
         self.logger.info("measured: one sweep pass takes about %d cycles at the reduced size (%d flows) under "
                          "saturated hits and updates, MAINT_SHARE 2; at %.1f cycles per flow the full size "
                          "(65,536 flows) takes %d cycles, %.2f ms at 575 MHz; keys per cycle %s",
