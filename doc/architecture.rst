@@ -91,6 +91,47 @@ and the registered credit return to ``tready``. An output stall of s cycles ther
 admission slots and never leaves a queue in the result buffer, so every key keeps the fixed latency.
 Tokens need no result credit and keep moving while the output is stalled.
 
+Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a
+statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
+every M-th tick (M is the maintenance share register), and admission then reserves the next slot of the
+parity it needs, outside any batch. The opportunities alternate between the two parities, so neither
+statistics bank can be starved by keys and tokens that fall on the other. Admission's own phase bit
+toggles in every cycle from reset and is given to the statistics units.
+
+Memory protection
+-----------------
+
+Every stage checks the SECDED code of each row it reads, for keys and for scrub reads alike. A key's
+first failing row travels in its walk state with its class (``err_uncorrectable``) to the merger, which
+reports it to the error log.
+
+A scrub read is a slot whose payload holds a row index. Each tree stage reads that index in the cycle in
+which it would serve a key and reports its check to the lane: the root one cycle later, the SRAM levels
+two cycles later and the leaf three cycles later. The leaf holds all eight codewords of the row for one
+cycle until the full syndrome is known, because choosing the slot in the read cycle would lengthen the
+stage's worst path, which runs from the RAM output into the partial syndromes. At each report the lane
+writes the first correctable codeword, with its tree, level and slot, into the scrub read's own payload
+if it is still empty, so the find rides the slot chain to the end of the lane without a register chain
+of its own. The reports' error bits gather in the scrubber in one vector of stage, tree and slot, which
+drains one event per cycle into the error log.
+
+The scrubber (``ery_scrub``, one per lane) paces reads with ``SCRUB_PERIOD``, asks admission for a free
+slot and marks the request overdue after another period. When its read reaches the end of the lane with
+a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a scrub write
+slot, which is always overdue. From the cycle after the scrub read leaves admission until the cycle in
+which the scrub write would leave it, every writing token on the lane's slot output is compared with the
+row index, and a match drops the correction. The comparison in the last cycle acts on the request
+itself, so a token on the slot output in the same cycle as the grant decision cancels it. The scrub
+write carries the token layout and is written by the stages exactly as a node or rule-slot token, but it
+is not counted, stamped or sent to the command processor.
+
+The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
+an update stage. The compare stage folds equal events of one cycle into one with a weight, and compares
+each with the 16 entries and with the events in the update stage, whose entries are written only at the
+end of that cycle. The update stage merges an event into its entry, or places it after the other new
+events of the cycle, or drops and counts it when the log is full. A pop masks the oldest entry in the
+compare stage at once and removes it in the next cycle, so no event lands in an entry that has gone.
+
 Merger
 ------
 

@@ -438,11 +438,21 @@ spent. A batch waits until the count covers its whole length, then ``tready`` is
 that many cycles, its tokens enter back to back, and the count drops by the batch length. Tokens leave
 the token FIFO in order, so a waiting batch also holds back the single tokens behind it.
 
-A scrub or statistics request that has waited past its limit takes the reserved slot ahead of a token,
-at most one reserved slot in M (register ``MAINT_SHARE``). A statistics request names the bank parity it
-needs and is granted only in a reserved slot of that parity, and successive maintenance grants alternate
-parity. When keys are offered in every cycle, tokens and maintenance together take at most one slot in N
-over any long window, so a lane accepts at least seven keys in eight cycles at N = 8.
+Maintenance slots come from two places. A slot in which no key and no token enters goes first to a
+single token, as above, then to a statistics gap request whose bank parity matches the slot, then to a
+waiting scrub read or scrub write. Such a slot earns no token credit.
+
+A request that has waited past its limit also takes reserved slots ahead of tokens, at most one reserved
+slot in M (register ``MAINT_SHARE``, where 0 and 1 act as 2). Every M-th tick is a maintenance
+opportunity, and successive opportunities serve even and odd slots in turn. At an opportunity, a waiting
+statistics request whose bank parity matches, or an overdue scrub, takes the tick's credit in place of
+the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
+batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
+its credit to the tokens. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
+slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
+are offered in every cycle, tokens and maintenance together take at most one slot in N over any long
+window, so a lane accepts at least seven keys in eight cycles at N = 8, and a statistics bank of either
+parity receives a gap within 2·M ticks.
 
 Lookup
 ------
@@ -1143,18 +1153,35 @@ Scrubbing and the error log
 ---------------------------
 
 Each lane has a scrubber that reads one row index in every table of the lane (levels, leaf slots, the
-root at index 0 and the overflow entry of that number) in a free or reserved slot, at most once every
-``SCRUB_PERIOD`` cycles. A value of zero stops it. The scrub read logs every error it finds. If it finds
-a correctable row, a scrub write slot later writes the corrected codeword back and ``ECC_CORRECTED``
-counts one. One scrub is outstanding per lane. Scrubbing never changes a key's result, except that keys
-behind a scrub write read the corrected row.
+root at index 0 and the overflow entry of that number) in a free or reserved slot. It walks the indices
+from 0 to the last row of the largest table (1,279 at full size, 31 at reduced size) and starts again.
+A scrub read is sent at least ``SCRUB_PERIOD`` cycles after the previous one, and only once the previous
+scrub has finished and every event of its read has reached the error log. A value of zero stops the
+scrubber after the scrub in progress.
+
+A scrub read checks each row in the slot cycle in which a key would read it and logs every failing row,
+correctable or not, as one event. It carries the first correctable row to the end of the lane: the root
+first, then the levels in order and the leaf last, the lowest tree within a level and the lowest slot
+within a leaf row. The scrubber then decodes that codeword and encodes its data again, and a scrub write
+slot writes the whole codeword back, so that a flipped check bit is mended as well. ``ECC_CORRECTED``
+counts one when the scrub write leaves the lane. One scrub is outstanding per lane. Scrubbing never
+changes a key's result, except that keys behind a scrub write read the corrected row.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
 full (16 entries) is dropped and counted. Software reads the oldest entry in the log window and removes
-it by writing ``ELOG_POP``. A lookup event names the first failing row of the key, which is the lowest
-live tree with an error, and within it the first row of the walk (the lowest slot in a leaf row). An
-overflow error is named only when no tree has one, as the lowest failing entry.
+it by writing ``ELOG_POP``, which is ignored when the log is empty. A lookup event names the first
+failing row of the key, which is the lowest live tree with an error, and within it the first row of the
+walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
+tree has one, as the lowest failing entry.
+
+The log takes every event of every cycle, up to a lookup, a scrub and a statistics event from each lane
+and a read-back event. Events of one cycle at one location open or extend one entry together, and a new
+entry's repeat count is their number less one. New entries of one cycle are placed in the order lookup,
+scrub, statistics, read-back, lane 0 before lane 1. An entry keeps the timestamp of the cycle in which
+it was opened, two cycles after its first event reached the log. An event that reaches the log with a
+pop or later no longer finds the entry that the pop removes. ``ECC_UNCORRECTED`` counts every
+uncorrectable event as it reaches the log.
 
 .. list-table:: Error log location (``ELOG_LOC``)
    :header-rows: 1
@@ -1810,9 +1837,9 @@ every row written and the lookup-path check. It answers in place of the rest as 
   an overflow write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR
   gives BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
-* The scrubber, the error log, the flow counters and the export sweep are absent. EXP_BASE_LO to
-  EXP_TAIL, ECC_CORRECTED, ECC_UNCORRECTED and the error log window read as zero and ignore writes.
-  MAINT_SHARE, SCRUB_PERIOD, SWEEP_PERIOD and TS_PRESCALE hold what is written and have no effect.
-  IRQ_STATUS bits 2 and 3 are never set.
+* The flow counters and the export sweep are absent. EXP_BASE_LO to EXP_TAIL read as zero and ignore
+  writes. SWEEP_PERIOD and TS_PRESCALE hold what is written and have no effect. IRQ_STATUS bit 3 is
+  never set.
+* The scrubber reads and corrects every tree table but not the overflow table, which is absent.
 * Initialization covers only the trees, so ``init_done`` is set 1,280 cycles (full size) or 1,024
   cycles (reduced size) after the internal reset is released.
