@@ -341,13 +341,14 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``ScrubDuringReadTest``
      - a rewrite admitted while the scrub read of its row is in flight cancels the correction, so no
        key sees the old flow, and scrub findings exceed corrections
-     - a single-bit error planted in one slot and the slot rewritten with another flow one filler token
-       later, over and over for 5,000 cycles, keys on the slot at 0.1 per cycle
+     - a single-bit error planted in one slot and the slot rewritten with another flow six filler
+       tokens later, over and over for 5,000 cycles, keys on the slot at 0.1 per cycle
      - model, scrub rule
    * - ``protect``
      - ``ScrubBeforeWriteTest``
      - the same with the rewrite landing after the scrub read has returned and before the scrub write
-     - as above with three filler tokens, keys in every cycle of both lanes and MAINT_SHARE 2
+     - as above for 9,000 cycles with five filler tokens and keys in every cycle of both lanes, so that
+       each scrub write waits for a maintenance opportunity
      - model, scrub rule
    * - ``protect``
      - ``ScrubOtherRowTest``

@@ -233,7 +233,7 @@ class ScrubDuringReadTest(ExtTest):
     budget = 40_000
 
     async def scenario(self, env):
-        found, corrected, cancelled = await scrub_race(self, env, 5000, key_rate=0.1, fillers=1)
+        found, corrected, cancelled = await scrub_race(self, env, 5000, key_rate=0.1, fillers=6)
         env.bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
         await env.check_final_stamp()
 
@@ -243,10 +243,10 @@ class ScrubBeforeWriteTest(ExtTest):
     """A rewrite admitted after the scrub read has returned and before the scrub write, which keys and
     tokens in every slot hold off, cancels the correction."""
 
-    budget = 40_000
+    budget = 50_000
 
     async def scenario(self, env):
-        found, corrected, cancelled = await scrub_race(self, env, 7000, key_rate=1.0, fillers=3, maint=2)
+        found, corrected, cancelled = await scrub_race(self, env, 9000, key_rate=1.0, fillers=5)
         env.bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
         await env.check_final_stamp()
 
