@@ -23,6 +23,11 @@
 #define ERY_PCE_CPL_SIZE            0x068u
 #define ERY_PCE_CPL_HEAD            0x06Cu
 #define ERY_PCE_CPL_TAIL            0x070u
+#define ERY_PCE_EXP_BASE_LO         0x080u
+#define ERY_PCE_EXP_BASE_HI         0x084u
+#define ERY_PCE_EXP_SIZE            0x088u
+#define ERY_PCE_EXP_HEAD            0x08Cu
+#define ERY_PCE_EXP_TAIL            0x090u
 #define ERY_PCE_IRQ_STATUS          0x0A0u
 #define ERY_PCE_IRQ_ENABLE          0x0A4u
 #define ERY_PCE_SCRUB_PERIOD        0x0C0u
@@ -32,6 +37,11 @@
 #define ERY_PCE_CMD_ERRORS          0x144u
 #define ERY_PCE_ECC_CORRECTED       0x148u
 #define ERY_PCE_ECC_UNCORRECTED     0x14Cu
+#define ERY_PCE_ELOG_STATUS         0x200u
+#define ERY_PCE_ELOG_POP            0x204u
+#define ERY_PCE_ELOG_LOC            0x208u
+#define ERY_PCE_ELOG_COUNT          0x20Cu
+#define ERY_PCE_ELOG_TIME           0x210u
 
 /* per-lane counters */
 #define ERY_PCE_LANE_STRIDE         0x020u
@@ -88,14 +98,49 @@
 #define ERY_PCE_CMD_SIZE_MAX        16u
 #define ERY_PCE_CPL_SIZE_MIN        8u
 #define ERY_PCE_CPL_SIZE_MAX        16u
+#define ERY_PCE_EXP_SIZE_MIN        7u
+#define ERY_PCE_EXP_SIZE_MAX        16u
 #define ERY_PCE_CMD_ENTRY_BYTES     64u
 #define ERY_PCE_CPL_ENTRY_BYTES     16u
+#define ERY_PCE_EXP_ENTRY_BYTES     32u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define ERY_PCE_IRQ_CPL_WRITTEN     0x00000001u
 #define ERY_PCE_IRQ_CMD_ERROR       0x00000002u
 #define ERY_PCE_IRQ_ECC_EVENT       0x00000004u
 #define ERY_PCE_IRQ_EXPORT          0x00000008u
+
+/* ELOG_STATUS */
+#define ERY_PCE_ELOG_ENTRIES_SHIFT  0
+#define ERY_PCE_ELOG_ENTRIES_MASK   0x0000001Fu
+#define ERY_PCE_ELOG_DROPPED_SHIFT  16
+#define ERY_PCE_ELOG_DROPPED_MASK   0xFFFF0000u
+
+/* ELOG_LOC */
+#define ERY_PCE_ELOG_SOURCE_SHIFT   0
+#define ERY_PCE_ELOG_SOURCE_MASK    0x00000003u
+#define ERY_PCE_ELOG_UNCORRECTABLE  0x00000004u
+#define ERY_PCE_ELOG_LANE           0x00000008u
+#define ERY_PCE_ELOG_TREE_SHIFT     4
+#define ERY_PCE_ELOG_TREE_MASK      0x000000F0u
+#define ERY_PCE_ELOG_LEVEL_SHIFT    8
+#define ERY_PCE_ELOG_LEVEL_MASK     0x00000F00u
+#define ERY_PCE_ELOG_SLOT_SHIFT     12
+#define ERY_PCE_ELOG_SLOT_MASK      0x00007000u
+#define ERY_PCE_ELOG_ROW_SHIFT      16
+#define ERY_PCE_ELOG_ROW_MASK       0xFFFF0000u
+#define ERY_PCE_ELOG_SRC_LOOKUP     0u
+#define ERY_PCE_ELOG_SRC_SCRUB      1u
+#define ERY_PCE_ELOG_SRC_READ       2u
+#define ERY_PCE_ELOG_SRC_STATS      3u
+#define ERY_PCE_ELOG_LEVEL_LEAF     12u
+#define ERY_PCE_ELOG_LEVEL_COUNTER  13u
+#define ERY_PCE_ELOG_LEVEL_OVERFLOW 15u
+
+/* export record, 32 bytes */
+#define ERY_PCE_EXP_DW0_FLOW_MASK   0x0000FFFFu
+#define ERY_PCE_EXP_DW0_ERROR       0x00010000u
+#define ERY_PCE_EXP_DW0_PHASE       0x80000000u
 
 /* command opcodes, dw0 bits 7:0 */
 #define ERY_PCE_OP_NOP              0x00u
@@ -126,5 +171,7 @@
 #define ERY_PCE_ST_BAD_BATCH        0x0Eu
 #define ERY_PCE_ST_BAD_LANE         0x0Fu
 #define ERY_PCE_ST_NOT_SUPPORTED    0x10u
+#define ERY_PCE_ST_BUS_ERROR        0x11u
+#define ERY_PCE_ST_COUNT_ERROR      0x12u
 
 #endif

@@ -53,6 +53,10 @@ module ery_axi_wr_arb #(
   logic               take_w;
   logic               w_last;
   logic               burst_end;
+  logic               owner_awvalid;
+  logic               owner_wvalid;
+  aw_t                owner_aw;
+  w_t                 owner_w;
 
   logic               awvalid_q;
   aw_t                aw_q;
@@ -64,34 +68,57 @@ module ery_axi_wr_arb #(
   // the search starts at the client after the last owner, so every client waits for at most one
   // burst of each other client
   always_comb begin
-    int unsigned candidate;
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int unsigned step = 1; step <= CLIENTS; step++) begin
-      candidate = int'(last_owner_q) + step;
-      if (candidate >= CLIENTS) begin
-        candidate -= CLIENTS;
+    logic               later_valid;
+    logic [INDEX_W-1:0] later;
+    logic               first_valid;
+    logic [INDEX_W-1:0] first;
+    later_valid = 1'b0;
+    later = '0;
+    first_valid = 1'b0;
+    first = '0;
+    for (int unsigned client = 0; client < CLIENTS; client++) begin
+      if (client_awvalid[client] && !first_valid) begin
+        first_valid = 1'b1;
+        first = INDEX_W'(client);
       end
-      if (!pick_valid && client_awvalid[candidate]) begin
-        pick_valid = 1'b1;
-        pick = INDEX_W'(candidate);
+      if (client_awvalid[client] && !later_valid && INDEX_W'(client) > last_owner_q) begin
+        later_valid = 1'b1;
+        later = INDEX_W'(client);
       end
     end
+    pick_valid = first_valid;
+    pick = later_valid ? later : first;
   end
 
   // burst ownership
   // a client keeps the channel from its address until its last data beat, so every burst
   // leaves whole and the data beats follow the addresses in order
-  assign active = locked_q || pick_valid;
-  assign owner = locked_q ? owner_q : pick;
+  assign active  = locked_q || pick_valid;
+  assign owner   = locked_q ? owner_q : pick;
   assign aw_done = locked_q && aw_done_q;
-  assign w_done = locked_q && w_done_q;
+  assign w_done  = locked_q && w_done_q;
 
   assign aw_free = !awvalid_q || m_awready;
-  assign w_free = !wvalid_q || m_wready;
-  assign take_aw = active && !aw_done && client_awvalid[owner] && aw_free;
-  assign take_w = active && !w_done && client_wvalid[owner] && w_free;
-  assign w_last = take_w && client_w[owner].last;
+  assign w_free  = !wvalid_q || m_wready;
+  // owner select, written as a mux so that no index passes the last client
+  always_comb begin
+    owner_awvalid = 1'b0;
+    owner_wvalid = 1'b0;
+    owner_aw = '0;
+    owner_w = '0;
+    for (int unsigned client = 0; client < CLIENTS; client++) begin
+      if (owner == INDEX_W'(client)) begin
+        owner_awvalid = client_awvalid[client];
+        owner_wvalid = client_wvalid[client];
+        owner_aw = client_aw[client];
+        owner_w = client_w[client];
+      end
+    end
+  end
+
+  assign take_aw = active && !aw_done && owner_awvalid && aw_free;
+  assign take_w = active && !w_done && owner_wvalid && w_free;
+  assign w_last = take_w && owner_w.last;
   assign burst_end = (aw_done || take_aw) && (w_done || w_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,10 +167,10 @@ module ery_axi_wr_arb #(
 
   always_ff @(posedge clk) begin
     if (take_aw) begin
-      aw_q <= client_aw[owner];
+      aw_q <= owner_aw;
     end
     if (take_w) begin
-      w_q <= client_w[owner];
+      w_q <= owner_w;
     end
   end
 

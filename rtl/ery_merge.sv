@@ -1,8 +1,11 @@
 module ery_merge #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type tree_res_t = ery_pkg::tree_res_t,
-    parameter type result_t = ery_pkg::result_t
+    parameter type result_t = ery_pkg::result_t,
+    parameter type stats_op_t = ery_pkg::stats_op_t,
+    parameter type elog_loc_t = ery_pkg::elog_loc_t
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
@@ -15,7 +18,10 @@ module ery_merge #(
     output logic                                             exit_valid,
     output ery_pkg::token_exit_t                             exit_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
-    output ery_pkg::lane_events_t                            events_o
+    output ery_pkg::lane_events_t                            events_o,
+    output stats_op_t                                        stats_op_o,
+    output logic                                             lookup_event_valid,
+    output elog_loc_t                                        lookup_event_loc
 );
 
   localparam int unsigned TREES = CFG.trees;
@@ -26,6 +32,8 @@ module ery_merge #(
   localparam int unsigned CREDITS = ery_pkg::result_credits(CFG);
   localparam int unsigned QUEUE_DEPTH = CREDITS - 1;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned LEN_W = ery_pkg::LEN_W;
+  localparam int unsigned TREE_W = ery_pkg::TREE_W;
 
   if (TREES < 1 || TREES > MAX_TREES_C || CREDITS < 2) begin : g_bad_config
     $error(
@@ -39,6 +47,7 @@ module ery_merge #(
   logic                                      is_token;
   logic                                      map_write;
   logic                                      token_exits;
+  logic                                      is_flush;
   logic                                      unused_fields;
   logic                  [  MAX_TREES_C-1:0] live_mask_q;
 
@@ -52,9 +61,16 @@ module ery_merge #(
   logic                  [        TAG_W-1:0] gather_tag_q;
   logic                  [      STAMP_W-1:0] gather_stamp_q;
   logic                  [        TREES-1:0] gather_hit_q;
-  logic                  [       FLOW_W-1:0] gather_flow_q     [TREES];
+  logic                  [       FLOW_W-1:0] gather_flow_q       [TREES];
   logic                                      gather_conflict_q;
   logic                                      gather_ecc_q;
+  logic                                      gather_flush_q;
+  logic                  [        LEN_W-1:0] gather_length_q;
+  logic                  [       FLOW_W-1:0] gather_flush_flow_q;
+  logic                  [       TREE_W-1:0] first_error_tree;
+  tree_res_t                                 first_error;
+  elog_loc_t                                 first_error_loc;
+  elog_loc_t                                 gather_error_loc_q;
 
   logic                  [       FLOW_W-1:0] first_flow;
   logic                  [        TREES-1:0] flow_differs;
@@ -68,6 +84,12 @@ module ery_merge #(
   ery_pkg::res_status_e                      class_status_q;
   ery_pkg::res_cause_e                       class_cause_q;
   logic                  [       FLOW_W-1:0] class_flow_q;
+  logic                                      class_flush_q;
+  logic                  [        LEN_W-1:0] class_length_q;
+  logic                  [       FLOW_W-1:0] class_flush_flow_q;
+  stats_op_t                                 stats_op_q;
+  logic                                      lookup_event_q;
+  elog_loc_t                                 lookup_loc_q;
 
   logic                                      format_valid_q;
   result_t                                   format_result_q;
@@ -91,10 +113,12 @@ module ery_merge #(
   assign map_write = is_token && (token.op == ery_pkg::TOK_MAP_WR);
   assign token_exits = is_token && (token.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_READ,
                                                      ery_pkg::TOK_FLUSH});
+  assign is_flush = is_token && (token.op == ery_pkg::TOK_FLUSH);
 
-  // key lengths serve the statistics unit and token targets the tree stages
-  assign unused_fields = ^{key_slot.key, key_slot.length, token.tree, token.level, token.row,
-                           token.slot, token.last, token.batch_len};
+  // token targets serve the tree stages
+  assign unused_fields = ^{first_error.hit, first_error.flow, first_error.conflict,
+                           first_error.ecc_err, key_slot.key, token.tree, token.level, token.row, token.slot,
+                           token.last, token.batch_len};
 
   // live mask
   // the mask is written as the token passes the merger input, so keys behind it see the new
@@ -118,22 +142,49 @@ module ery_merge #(
     assign tree_ecc[tree] = live[tree] && tree_res_i[tree].ecc_err;
   end
 
+  // first failing row of the key, in the lowest live tree with an error
+  always_comb begin
+    first_error_tree = '0;
+    first_error = tree_res_i[0];
+    for (int tree = TREES - 1; tree >= 0; tree--) begin
+      if (tree_ecc[tree]) begin
+        first_error_tree = TREE_W'(tree);
+        first_error = tree_res_i[tree];
+      end
+    end
+    first_error_loc = '{
+        row: 16'(first_error.err_row),
+        zero: 1'b0,
+        slot: (first_error.err_level == ery_pkg::ELOG_LEVEL_LEAF) ? first_error.err_slot : '0,
+        level: first_error.err_level,
+        tree: first_error_tree,
+        lane: 1'(LANE),
+        uncorrectable: first_error.err_uncorrectable,
+        source: ery_pkg::ELOG_LOOKUP
+    };
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gather_key_q   <= 1'b0;
       gather_token_q <= 1'b0;
+      gather_flush_q <= 1'b0;
     end else begin
       gather_key_q   <= is_key;
       gather_token_q <= is_token;
+      gather_flush_q <= is_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    gather_tag_q      <= key_slot.tag;
-    gather_stamp_q    <= key_slot.stamp;
-    gather_hit_q      <= tree_hit;
-    gather_conflict_q <= |tree_conflict;
-    gather_ecc_q      <= |tree_ecc;
+    gather_tag_q        <= key_slot.tag;
+    gather_stamp_q      <= key_slot.stamp;
+    gather_hit_q        <= tree_hit;
+    gather_conflict_q   <= |tree_conflict;
+    gather_ecc_q        <= |tree_ecc;
+    gather_length_q     <= key_slot.length;
+    gather_flush_flow_q <= token.data[FLOW_W-1:0];
+    gather_error_loc_q  <= first_error_loc;
     for (int unsigned tree = 0; tree < TREES; tree++) begin
       gather_flow_q[tree] <= tree_res_i[tree].flow;
     end
@@ -171,13 +222,24 @@ module ery_merge #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_key_q   <= 1'b0;
-      class_token_q <= 1'b0;
+      class_key_q    <= 1'b0;
+      class_token_q  <= 1'b0;
+      class_flush_q  <= 1'b0;
+      lookup_event_q <= 1'b0;
     end else begin
-      class_key_q   <= gather_key_q;
-      class_token_q <= gather_token_q;
+      class_key_q    <= gather_key_q;
+      class_token_q  <= gather_token_q;
+      class_flush_q  <= gather_flush_q;
+      lookup_event_q <= gather_key_q && gather_ecc_q;
     end
   end
+
+  always_ff @(posedge clk) begin
+    lookup_loc_q <= gather_error_loc_q;
+  end
+
+  assign lookup_event_valid = lookup_event_q;
+  assign lookup_event_loc   = lookup_loc_q;
 
   always_ff @(posedge clk) begin
     class_tag_q    <= gather_tag_q;
@@ -185,6 +247,8 @@ module ery_merge #(
     class_status_q <= class_status;
     class_cause_q  <= class_cause;
     class_flow_q   <= (class_status == ery_pkg::RES_HIT) ? first_flow : '0;
+    class_length_q <= gather_length_q;
+    class_flush_flow_q <= gather_flush_flow_q;
   end
 
   // format
@@ -192,15 +256,23 @@ module ery_merge #(
     if (!rst_n) begin
       format_valid_q <= 1'b0;
       events_q <= '0;
+      stats_op_q <= '0;
     end else begin
       format_valid_q <= class_key_q;
-      events_q.key   <= class_key_q;
-      events_q.hit   <= class_key_q && (class_status_q == ery_pkg::RES_HIT);
-      events_q.miss  <= class_key_q && (class_status_q == ery_pkg::RES_MISS);
+      events_q.key <= class_key_q;
+      events_q.hit <= class_key_q && (class_status_q == ery_pkg::RES_HIT);
+      events_q.miss <= class_key_q && (class_status_q == ery_pkg::RES_MISS);
       events_q.error <= class_key_q && (class_status_q == ery_pkg::RES_ERROR);
       events_q.token <= class_token_q;
+      stats_op_q.valid <= (class_key_q && (class_status_q == ery_pkg::RES_HIT)) || class_flush_q;
+      stats_op_q.flush <= class_flush_q;
+      stats_op_q.flow <= class_flush_q ? class_flush_flow_q : class_flow_q;
+      stats_op_q.length <= class_flush_q ? '0 : class_length_q;
     end
   end
+
+  // the statistics operation leaves with the result, stats_delay() cycles after admission
+  assign stats_op_o = stats_op_q;
 
   always_ff @(posedge clk) begin
     format_result_q.stamp  <= class_stamp_q;

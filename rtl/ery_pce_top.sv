@@ -76,71 +76,122 @@ module ery_pce_top #(
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
   localparam int unsigned LANES = 2;
+  localparam int unsigned WRITE_CLIENTS = 3;
+  localparam int unsigned CLIENT_CPL = 0;
+  localparam int unsigned CLIENT_READ = 1;
+  localparam int unsigned CLIENT_EXPORT = 2;
 
   if (!ery_pkg::cfg_ok(CFG)) begin : g_bad_config
     $error("ery_pce_top: configuration for SIZE %0d fails its checks", SIZE);
   end
 
-  logic                                             rst_n_sync;
+  logic rst_n_sync;
 
-  ery_pkg::reg_cfg_t                                reg_cfg;
-  ery_pkg::reg_status_t                             reg_status;
-  ery_pkg::lane_events_t [               LANES-1:0] lane_events;
-  logic                                             cmd_doorbell;
-  logic                                             cpl_doorbell;
+  ery_pkg::reg_cfg_t reg_cfg;
+  ery_pkg::reg_status_t reg_status;
+  ery_pkg::lane_events_t [LANES-1:0] lane_events;
+  logic cmd_doorbell;
+  logic cpl_doorbell;
 
-  logic                                             cmd_valid;
-  logic                                             cmd_ready;
-  logic                  [      ery_pkg::CMD_W-1:0] cmd_data;
-  logic                  [                    15:0] cmd_index;
-  logic                                             cmd_bus_error;
-  logic                                             fetch_idle;
-  logic                                             parse_idle;
-  logic                                             cpl_idle;
-  logic                                             cpl_valid;
-  logic                                             cpl_ready;
-  ery_pkg::cpl_t                                    cpl_data;
-  logic                  [                    15:0] cpl_credit;
-  logic                                             cpl_accepted;
-  logic                                             cpl_write_error;
-  logic                  [                    15:0] cmd_head;
-  logic                  [                    15:0] cpl_tail;
-  logic                                             cpl_written;
-  logic                                             cmd_rejected;
+  logic cmd_valid;
+  logic cmd_ready;
+  logic [ery_pkg::CMD_W-1:0] cmd_data;
+  logic [15:0] cmd_index;
+  logic cmd_bus_error;
+  logic fetch_idle;
+  logic parse_idle;
+  logic cpl_idle;
+  logic cpl_valid;
+  logic cpl_ready;
+  ery_pkg::cpl_t cpl_data;
+  logic [15:0] cpl_credit;
+  logic cpl_accepted;
+  logic cpl_write_error;
+  logic [15:0] cmd_head;
+  logic [15:0] cpl_tail;
+  logic cpl_written;
+  logic cmd_rejected;
 
-  logic                                             tok_push;
-  ery_pkg::token_t                                  tok_token;
-  logic                                             tok_space;
-  logic                                             tok_commit;
-  logic                                             tok_rollback;
+  logic tok_push;
+  ery_pkg::token_t tok_token;
+  logic tok_space;
+  logic tok_commit;
+  logic tok_rollback;
 
-  logic                  [               LANES-1:0] init_done;
-  logic                                             all_init_done;
-  logic                  [               LANES-1:0] lane_tok_space;
-  logic                  [               LANES-1:0] exit_valid;
-  ery_pkg::token_exit_t  [               LANES-1:0] exit_token;
-  logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask           [LANES];
+  logic [LANES-1:0] init_done;
+  logic all_init_done;
+  logic [LANES-1:0] lane_tok_space;
+  logic [LANES-1:0] exit_valid;
+  ery_pkg::token_exit_t [LANES-1:0] exit_token;
+  logic [ery_pkg::MAX_TREES_C-1:0] live_mask[LANES];
 
-  logic                  [               LANES-1:0] key_tvalid;
-  logic                  [               LANES-1:0] key_tready_held;
-  logic                  [      ery_pkg::KEY_W-1:0] key_tdata           [LANES];
-  logic                  [                    29:0] key_tuser           [LANES];
-  logic                  [               LANES-1:0] res_tvalid_held;
-  logic                  [               LANES-1:0] res_tready;
-  logic                  [   ery_pkg::RESULT_W-1:0] res_tdata           [LANES];
+  logic [LANES-1:0] key_tvalid;
+  logic [LANES-1:0] key_tready_held;
+  logic [ery_pkg::KEY_W-1:0] key_tdata[LANES];
+  logic [29:0] key_tuser[LANES];
+  logic [LANES-1:0] res_tvalid_held;
+  logic [LANES-1:0] res_tready;
+  logic [ery_pkg::RESULT_W-1:0] res_tdata[LANES];
 
-  logic                                             s_axil_awready_held;
-  logic                                             s_axil_wready_held;
-  logic                                             s_axil_bvalid_held;
-  logic                                             s_axil_arready_held;
-  logic                                             s_axil_rvalid_held;
-  logic                                             m_axi_arvalid_held;
-  logic                                             m_axi_rready_held;
-  logic                                             m_axi_awvalid_held;
-  logic                                             m_axi_wvalid_held;
-  logic                                             m_axi_bready_held;
-  logic                                             unused_exit;
-  logic                                             unused_status;
+  logic s_axil_awready_held;
+  logic s_axil_wready_held;
+  logic s_axil_bvalid_held;
+  logic s_axil_arready_held;
+  logic s_axil_rvalid_held;
+  logic m_axi_arvalid_held;
+  logic m_axi_rready_held;
+  logic m_axi_awvalid_held;
+  logic m_axi_wvalid_held;
+  logic m_axi_bready_held;
+  logic unused_exit;
+  logic unused_status;
+
+  logic [31:0] timestamp_q;
+  logic [31:0] prescale_q;
+  logic elog_pop;
+  ery_pkg::elog_status_t elog_status;
+
+  ery_pkg::stats_op_t [LANES-1:0] stats_op;
+  logic [LANES-1:0] stats_init_done;
+  logic [LANES-1:0] lookup_event_valid;
+  ery_pkg::elog_loc_t [LANES-1:0] lookup_event_loc;
+  logic [LANES-1:0] scrub_event_valid;
+  ery_pkg::elog_loc_t [LANES-1:0] scrub_event_loc;
+  logic [LANES-1:0] scrub_corrected;
+  logic [LANES-1:0] stats_event_valid;
+  ery_pkg::elog_loc_t [LANES-1:0] stats_event_loc;
+
+  logic [LANES-1:0] sweep_req_valid;
+  logic [LANES-1:0] sweep_req_ready;
+  ery_pkg::sweep_req_t [LANES-1:0] sweep_req;
+  logic [LANES-1:0] sweep_rsp_valid;
+  ery_pkg::sweep_rsp_t [LANES-1:0] sweep_rsp;
+  logic [LANES-1:0] flush_busy;
+  logic [LANES-1:0][ery_pkg::FLOW_W-1:0] flush_flow;
+  logic [LANES-1:0] flush_rsp_valid;
+  ery_pkg::flush_counts_t [LANES-1:0] flush_rsp;
+  logic [LANES-1:0] flush_gap_req;
+  logic [LANES-1:0] flush_gap_bank;
+  logic [LANES-1:0] gap_req;
+  logic [LANES-1:0] gap_bank;
+  logic [LANES-1:0] gap_grant;
+  logic flush_done_valid;
+  ery_pkg::flush_counts_t flush_done_counts;
+  logic [15:0] exp_tail;
+  logic record_written;
+  logic export_idle;
+
+  ery_pkg::axi_aw_t [WRITE_CLIENTS-1:0] client_aw;
+  logic [WRITE_CLIENTS-1:0] client_awvalid;
+  logic [WRITE_CLIENTS-1:0] client_awready;
+  ery_pkg::axi_w_t [WRITE_CLIENTS-1:0] client_w;
+  logic [WRITE_CLIENTS-1:0] client_wvalid;
+  logic [WRITE_CLIENTS-1:0] client_wready;
+  ery_pkg::axi_b_t client_b;
+  logic [WRITE_CLIENTS-1:0] client_bvalid;
+  logic [WRITE_CLIENTS-1:0] client_bready;
+  ery_pkg::axi_aw_t write_aw;
+  ery_pkg::axi_w_t write_w;
 
   // reset
   ery_rst_sync u_rst_sync (
@@ -177,6 +228,7 @@ module ery_pce_top #(
       .cfg_o         (reg_cfg),
       .cmd_doorbell  (cmd_doorbell),
       .cpl_doorbell  (cpl_doorbell),
+      .elog_pop      (elog_pop),
       .status_i      (reg_status),
       .lane_events_i (lane_events),
       .irq           (irq)
@@ -198,6 +250,30 @@ module ery_pce_top #(
     reg_status.cmd_idle = fetch_idle && parse_idle && cpl_idle;
     reg_status.live_mask0 = live_mask[0];
     reg_status.live_mask1 = live_mask[1];
+    reg_status.exp_tail = exp_tail;
+    reg_status.export_idle = export_idle;
+    reg_status.record_written = record_written;
+    reg_status.elog_entries = elog_status.entries;
+    reg_status.elog_dropped = elog_status.dropped;
+    reg_status.elog_loc = elog_status.loc;
+    reg_status.elog_count = elog_status.count;
+    reg_status.elog_time = elog_status.time_stamp;
+    reg_status.ecc_corrected = elog_status.ecc_corrected;
+    reg_status.ecc_uncorrected = elog_status.ecc_uncorrected;
+    reg_status.elog_event = elog_status.irq_event;
+  end
+
+  // timestamp
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      timestamp_q <= '0;
+      prescale_q  <= '0;
+    end else if (prescale_q >= reg_cfg.ts_prescale) begin
+      timestamp_q <= timestamp_q + 1'b1;
+      prescale_q  <= '0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+    end
   end
 
   // command fetch
@@ -268,25 +344,25 @@ module ery_pce_top #(
       .cpl_valid      (cpl_valid),
       .cpl_ready      (cpl_ready),
       .cpl_data       (cpl_data),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awvalid  (m_axi_awvalid_held),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid_held),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready_held),
+      .m_axi_awid     (client_aw[CLIENT_CPL].id),
+      .m_axi_awaddr   (client_aw[CLIENT_CPL].addr),
+      .m_axi_awlen    (client_aw[CLIENT_CPL].len),
+      .m_axi_awsize   (client_aw[CLIENT_CPL].size),
+      .m_axi_awburst  (client_aw[CLIENT_CPL].burst),
+      .m_axi_awlock   (client_aw[CLIENT_CPL].lock),
+      .m_axi_awcache  (client_aw[CLIENT_CPL].cache),
+      .m_axi_awprot   (client_aw[CLIENT_CPL].prot),
+      .m_axi_awvalid  (client_awvalid[CLIENT_CPL]),
+      .m_axi_awready  (client_awready[CLIENT_CPL]),
+      .m_axi_wdata    (client_w[CLIENT_CPL].data),
+      .m_axi_wstrb    (client_w[CLIENT_CPL].strb),
+      .m_axi_wlast    (client_w[CLIENT_CPL].last),
+      .m_axi_wvalid   (client_wvalid[CLIENT_CPL]),
+      .m_axi_wready   (client_wready[CLIENT_CPL]),
+      .m_axi_bid      (client_b.id),
+      .m_axi_bresp    (client_b.resp),
+      .m_axi_bvalid   (client_bvalid[CLIENT_CPL]),
+      .m_axi_bready   (client_bready[CLIENT_CPL]),
       .cpl_credit     (cpl_credit),
       .cpl_accepted   (cpl_accepted),
       .cpl_tail       (cpl_tail),
@@ -294,6 +370,108 @@ module ery_pce_top #(
       .cmd_rejected   (cmd_rejected),
       .cpl_write_error(cpl_write_error),
       .idle           (cpl_idle)
+  );
+
+  // read-back data is not built, so its client never writes
+  assign client_aw[CLIENT_READ] = '0;
+  assign client_awvalid[CLIENT_READ] = 1'b0;
+  assign client_w[CLIENT_READ] = '0;
+  assign client_wvalid[CLIENT_READ] = 1'b0;
+  assign client_bready[CLIENT_READ] = 1'b1;
+
+  // statistics export
+  ery_export #(
+      .CFG(CFG)
+  ) u_export (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .enable           (reg_cfg.enable),
+      .init_done        (all_init_done),
+      .sweep_period     (reg_cfg.sweep_period),
+      .exp_base         (reg_cfg.exp_base),
+      .exp_size_log2    (reg_cfg.exp_size_log2),
+      .exp_head         (reg_cfg.exp_head),
+      .exp_tail         (exp_tail),
+      .record_written   (record_written),
+      .idle             (export_idle),
+      .sweep_req_valid  (sweep_req_valid),
+      .sweep_req_ready  (sweep_req_ready),
+      .sweep_req        (sweep_req),
+      .sweep_rsp_valid  (sweep_rsp_valid),
+      .sweep_rsp        (sweep_rsp),
+      .flush_busy       (flush_busy),
+      .flush_flow       (flush_flow),
+      .flush_rsp_valid  (flush_rsp_valid),
+      .flush_rsp        (flush_rsp),
+      .flush_gap_req    (flush_gap_req),
+      .flush_gap_bank   (flush_gap_bank),
+      .gap_req          (gap_req),
+      .gap_bank         (gap_bank),
+      .gap_grant        (gap_grant),
+      .flush_done_valid (flush_done_valid),
+      .flush_done_counts(flush_done_counts),
+      .m_aw             (client_aw[CLIENT_EXPORT]),
+      .m_awvalid        (client_awvalid[CLIENT_EXPORT]),
+      .m_awready        (client_awready[CLIENT_EXPORT]),
+      .m_w              (client_w[CLIENT_EXPORT]),
+      .m_wvalid         (client_wvalid[CLIENT_EXPORT]),
+      .m_wready         (client_wready[CLIENT_EXPORT]),
+      .m_b              (client_b),
+      .m_bvalid         (client_bvalid[CLIENT_EXPORT]),
+      .m_bready         (client_bready[CLIENT_EXPORT])
+  );
+
+  // write channel
+  ery_axi_wr_arb #(
+      .CLIENTS(WRITE_CLIENTS)
+  ) u_axi_wr_arb (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .client_aw     (client_aw),
+      .client_awvalid(client_awvalid),
+      .client_awready(client_awready),
+      .client_w      (client_w),
+      .client_wvalid (client_wvalid),
+      .client_wready (client_wready),
+      .client_b      (client_b),
+      .client_bvalid (client_bvalid),
+      .client_bready (client_bready),
+      .m_aw          (write_aw),
+      .m_awvalid     (m_axi_awvalid_held),
+      .m_awready     (m_axi_awready),
+      .m_w           (write_w),
+      .m_wvalid      (m_axi_wvalid_held),
+      .m_wready      (m_axi_wready),
+      .m_b           ('{id: m_axi_bid, resp: m_axi_bresp}),
+      .m_bvalid      (m_axi_bvalid),
+      .m_bready      (m_axi_bready_held)
+  );
+
+  assign m_axi_awid = write_aw.id;
+  assign m_axi_awaddr = write_aw.addr;
+  assign m_axi_awlen = write_aw.len;
+  assign m_axi_awsize = write_aw.size;
+  assign m_axi_awburst = write_aw.burst;
+  assign m_axi_awlock = write_aw.lock;
+  assign m_axi_awcache = write_aw.cache;
+  assign m_axi_awprot = write_aw.prot;
+  assign m_axi_wdata = write_w.data;
+  assign m_axi_wstrb = write_w.strb;
+  assign m_axi_wlast = write_w.last;
+
+  // error log
+  ery_err_log #(
+      .PORTS(3 * LANES + 1),
+      .LANES(LANES)
+  ) u_err_log (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .event_valid({1'b0, stats_event_valid, scrub_event_valid, lookup_event_valid}),
+      .event_loc  ({ery_pkg::elog_loc_t'('0), stats_event_loc, scrub_event_loc, lookup_event_loc}),
+      .corrected  (scrub_corrected),
+      .timestamp  (timestamp_q),
+      .pop        (elog_pop),
+      .status_o   (elog_status)
   );
 
   // token fifo pair
@@ -317,6 +495,11 @@ module ery_pce_top #(
     logic            tok_pop;
     ery_pkg::slot_t  lane_slot;
     logic            res_credit_return;
+    logic            phase;
+    logic            scrub_valid;
+    logic            scrub_urgent;
+    ery_pkg::slot_t  scrub_slot;
+    logic            scrub_ready;
 
     // tokens
     ery_token_fifo #(
@@ -349,25 +532,74 @@ module ery_pce_top #(
         .tok_pop          (tok_pop),
         .res_credit_return(res_credit_return),
         .token_share      (reg_cfg.token_share),
+        .maint_share      (reg_cfg.maint_share),
+        .tables_init_done (&stats_init_done),
         .init_done        (init_done[lane]),
+        .scrub_valid      (scrub_valid),
+        .scrub_urgent     (scrub_urgent),
+        .scrub_slot       (scrub_slot),
+        .scrub_ready      (scrub_ready),
+        .gap_req          (gap_req[lane]),
+        .gap_bank         (gap_bank[lane]),
+        .gap_grant        (gap_grant[lane]),
+        .phase_o          (phase),
         .slot_out         (lane_slot)
     );
 
     // pipeline
     ery_lane #(
-        .CFG(CFG)
+        .CFG (CFG),
+        .LANE(lane)
     ) u_lane (
-        .clk              (clk),
-        .rst_n            (rst_n_sync),
-        .slot_i           (lane_slot),
-        .m_res_tvalid     (res_tvalid_held[lane]),
-        .m_res_tready     (res_tready[lane]),
-        .m_res_tdata      (res_tdata[lane]),
-        .res_credit_return(res_credit_return),
-        .exit_valid       (exit_valid[lane]),
-        .exit_o           (exit_token[lane]),
-        .live_mask_o      (live_mask[lane]),
-        .events_o         (lane_events[lane])
+        .clk               (clk),
+        .rst_n             (rst_n_sync),
+        .slot_i            (lane_slot),
+        .m_res_tvalid      (res_tvalid_held[lane]),
+        .m_res_tready      (res_tready[lane]),
+        .m_res_tdata       (res_tdata[lane]),
+        .res_credit_return (res_credit_return),
+        .exit_valid        (exit_valid[lane]),
+        .exit_o            (exit_token[lane]),
+        .live_mask_o       (live_mask[lane]),
+        .events_o          (lane_events[lane]),
+        .scrub_period      (reg_cfg.scrub_period),
+        .init_done         (init_done[lane]),
+        .scrub_valid       (scrub_valid),
+        .scrub_urgent      (scrub_urgent),
+        .scrub_slot        (scrub_slot),
+        .scrub_ready       (scrub_ready),
+        .scrub_event_valid (scrub_event_valid[lane]),
+        .scrub_event_loc   (scrub_event_loc[lane]),
+        .scrub_corrected   (scrub_corrected[lane]),
+        .stats_op_o        (stats_op[lane]),
+        .lookup_event_valid(lookup_event_valid[lane]),
+        .lookup_event_loc  (lookup_event_loc[lane])
+    );
+
+    // flow counters
+    ery_stats #(
+        .CFG (CFG),
+        .LANE(lane)
+    ) u_stats (
+        .clk            (clk),
+        .rst_n          (rst_n_sync),
+        .phase_i        (phase),
+        .timestamp_i    (timestamp_q),
+        .stats_op_i     (stats_op[lane]),
+        .init_done      (stats_init_done[lane]),
+        .sweep_req_valid(sweep_req_valid[lane]),
+        .sweep_req_ready(sweep_req_ready[lane]),
+        .sweep_req      (sweep_req[lane]),
+        .sweep_rsp_valid(sweep_rsp_valid[lane]),
+        .sweep_rsp      (sweep_rsp[lane]),
+        .flush_busy     (flush_busy[lane]),
+        .flush_flow     (flush_flow[lane]),
+        .flush_gap_req  (flush_gap_req[lane]),
+        .flush_gap_bank (flush_gap_bank[lane]),
+        .flush_rsp_valid(flush_rsp_valid[lane]),
+        .flush_rsp      (flush_rsp[lane]),
+        .err_valid      (stats_event_valid[lane]),
+        .err_loc        (stats_event_loc[lane])
     );
   end
 
@@ -395,6 +627,10 @@ module ery_pce_top #(
   // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
   // completion write error has no status field yet
   assign unused_status = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
+
+  // the completion writer does not take flush counts yet
+  logic unused_flush;
+  assign unused_flush = ^{flush_done_valid, flush_done_counts};
 
 `ifndef SYNTHESIS
   tokens_enter_both_lanes :

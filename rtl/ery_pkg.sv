@@ -525,12 +525,18 @@ package ery_pkg;
     logic                  inject_en;
     logic [7:0]            token_share;
     logic [7:0]            maint_share;
+    logic [31:0]           scrub_period;
     logic [AXI_ADDR_W-1:0] cmd_base;
     logic [4:0]            cmd_size_log2;
     logic [15:0]           cmd_tail;
     logic [AXI_ADDR_W-1:0] cpl_base;
     logic [4:0]            cpl_size_log2;
     logic [15:0]           cpl_head;
+    logic [31:0]           sweep_period;
+    logic [31:0]           ts_prescale;
+    logic [AXI_ADDR_W-1:0] exp_base;
+    logic [4:0]            exp_size_log2;
+    logic [15:0]           exp_head;
   } reg_cfg_t;
 
   // per-lane event pulses towards the counters
@@ -553,6 +559,17 @@ package ery_pkg;
     logic                   cpl_written;
     logic                   cmd_rejected;
     logic                   cmd_completed;
+    logic [15:0]            exp_tail;
+    logic                   export_idle;
+    logic                   record_written;
+    logic [4:0]             elog_entries;
+    logic [15:0]            elog_dropped;
+    logic [31:0]            elog_loc;
+    logic [15:0]            elog_count;
+    logic [31:0]            elog_time;
+    logic [31:0]            ecc_corrected;
+    logic [31:0]            ecc_uncorrected;
+    logic                   elog_event;
   } reg_status_t;
 
   // error log location, in the layout of ELOG_LOC

@@ -28,6 +28,7 @@ module ery_regs #(
     output ery_pkg::reg_cfg_t                      cfg_o,
     output logic                                   cmd_doorbell,
     output logic                                   cpl_doorbell,
+    output logic                                   elog_pop,
     input  ery_pkg::reg_status_t                   status_i,
     input  ery_pkg::lane_events_t [     LANES-1:0] lane_events_i,
     output logic                                   irq
@@ -37,7 +38,7 @@ module ery_regs #(
 
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned IRQ_W = 4;
-  localparam int unsigned IRQ_SOURCES = 2;
+  localparam int unsigned IRQ_SOURCES = 4;
   localparam int unsigned EVENTS = 5;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -65,6 +66,11 @@ module ery_regs #(
   localparam logic [ADDR_W-1:0] REG_CPL_SIZE = 12'h068;
   localparam logic [ADDR_W-1:0] REG_CPL_HEAD = 12'h06C;
   localparam logic [ADDR_W-1:0] REG_CPL_TAIL = 12'h070;
+  localparam logic [ADDR_W-1:0] REG_EXP_BASE_LO = 12'h080;
+  localparam logic [ADDR_W-1:0] REG_EXP_BASE_HI = 12'h084;
+  localparam logic [ADDR_W-1:0] REG_EXP_SIZE = 12'h088;
+  localparam logic [ADDR_W-1:0] REG_EXP_HEAD = 12'h08C;
+  localparam logic [ADDR_W-1:0] REG_EXP_TAIL = 12'h090;
   localparam logic [ADDR_W-1:0] REG_IRQ_STATUS = 12'h0A0;
   localparam logic [ADDR_W-1:0] REG_IRQ_ENABLE = 12'h0A4;
   localparam logic [ADDR_W-1:0] REG_SCRUB_PERIOD = 12'h0C0;
@@ -74,6 +80,13 @@ module ery_regs #(
   localparam logic [ADDR_W-1:0] REG_LANE_STRIDE = 12'h020;
   localparam logic [ADDR_W-1:0] REG_CMD_COUNT = 12'h140;
   localparam logic [ADDR_W-1:0] REG_CMD_ERRORS = 12'h144;
+  localparam logic [ADDR_W-1:0] REG_ECC_CORRECTED = 12'h148;
+  localparam logic [ADDR_W-1:0] REG_ECC_UNCORRECTED = 12'h14C;
+  localparam logic [ADDR_W-1:0] REG_ELOG_STATUS = 12'h200;
+  localparam logic [ADDR_W-1:0] REG_ELOG_POP = 12'h204;
+  localparam logic [ADDR_W-1:0] REG_ELOG_LOC = 12'h208;
+  localparam logic [ADDR_W-1:0] REG_ELOG_COUNT = 12'h20C;
+  localparam logic [ADDR_W-1:0] REG_ELOG_TIME = 12'h210;
 
   // reset values and limits
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4552_5950;
@@ -85,6 +98,8 @@ module ery_regs #(
   localparam logic [4:0] CMD_SIZE_MIN = 5'd6;
   localparam logic [4:0] CPL_SIZE_RESET = 5'd8;
   localparam logic [4:0] CPL_SIZE_MIN = 5'd8;
+  localparam logic [4:0] EXP_SIZE_RESET = 5'd7;
+  localparam logic [4:0] EXP_SIZE_MIN = 5'd7;
   localparam logic [4:0] RING_SIZE_MAX = 5'd16;
   localparam int unsigned BASE_LO_BITS = 12;
 
@@ -129,6 +144,11 @@ module ery_regs #(
   logic [DATA_W-1:0] cpl_base_hi_q;
   logic [4:0] cpl_size_q;
   logic [15:0] cpl_head_q;
+  logic [DATA_W-1:BASE_LO_BITS] exp_base_lo_q;
+  logic [DATA_W-1:0] exp_base_hi_q;
+  logic [4:0] exp_size_q;
+  logic [15:0] exp_head_q;
+  logic elog_pop_q;
   logic [IRQ_SOURCES-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic [DATA_W-1:0] scrub_period_q;
@@ -146,6 +166,8 @@ module ery_regs #(
   logic ring_locked;
   logic cmd_indices_fit;
   logic cpl_indices_fit;
+  logic exp_locked;
+  logic exp_indices_fit;
   logic [IRQ_SOURCES-1:0] irq_set;
   logic [IRQ_SOURCES-1:0] irq_clear;
 
@@ -215,6 +237,10 @@ module ery_regs #(
       REG_CPL_BASE_HI: write_old = cpl_base_hi_q;
       REG_CPL_SIZE: write_old = {27'd0, cpl_size_q};
       REG_CPL_HEAD: write_old = {16'd0, cpl_head_q};
+      REG_EXP_BASE_LO: write_old = {exp_base_lo_q, 12'd0};
+      REG_EXP_BASE_HI: write_old = exp_base_hi_q;
+      REG_EXP_SIZE: write_old = {27'd0, exp_size_q};
+      REG_EXP_HEAD: write_old = {16'd0, exp_head_q};
       REG_IRQ_ENABLE: write_old = {28'd0, irq_enable_q};
       REG_SCRUB_PERIOD: write_old = scrub_period_q;
       REG_SWEEP_PERIOD: write_old = sweep_period_q;
@@ -226,7 +252,9 @@ module ery_regs #(
   assign write_value = merge(write_old, s_axil_wdata, s_axil_wstrb);
 
   // interrupt status
-  assign irq_set = {status_i.cmd_rejected, status_i.cpl_written};
+  assign irq_set = {
+    status_i.record_written, status_i.elog_event, status_i.cmd_rejected, status_i.cpl_written
+  };
   assign irq_clear = (write_fire && write_addr == REG_IRQ_STATUS)
       ? (s_axil_wdata[IRQ_SOURCES-1:0] & {IRQ_SOURCES{s_axil_wstrb[0]}})
       : '0;
@@ -239,6 +267,11 @@ module ery_regs #(
       && ((status_i.cmd_head >> write_value[4:0]) == '0);
   assign cpl_indices_fit = ((cpl_head_q >> write_value[4:0]) == '0)
       && ((status_i.cpl_tail >> write_value[4:0]) == '0);
+
+  // the export ring also stays fixed while a sweep pass or a record write is under way
+  assign exp_locked = ring_locked || !status_i.export_idle;
+  assign exp_indices_fit = ((exp_head_q >> write_value[4:0]) == '0)
+      && ((status_i.exp_tail >> write_value[4:0]) == '0);
 
   // configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,6 +288,11 @@ module ery_regs #(
       cpl_base_hi_q <= '0;
       cpl_size_q <= CPL_SIZE_RESET;
       cpl_head_q <= '0;
+      exp_base_lo_q <= '0;
+      exp_base_hi_q <= '0;
+      exp_size_q <= EXP_SIZE_RESET;
+      exp_head_q <= '0;
+      elog_pop_q <= 1'b0;
       irq_enable_q <= '0;
       scrub_period_q <= '0;
       sweep_period_q <= '0;
@@ -264,6 +302,7 @@ module ery_regs #(
     end else begin
       cmd_doorbell_q <= 1'b0;
       cpl_doorbell_q <= 1'b0;
+      elog_pop_q <= 1'b0;
       if (write_fire) begin
         case (write_addr)
           REG_CTRL: begin
@@ -313,6 +352,24 @@ module ery_regs #(
               cpl_doorbell_q <= 1'b1;
             end
           end
+          REG_EXP_BASE_LO: begin
+            if (!exp_locked) exp_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
+          end
+          REG_EXP_BASE_HI: begin
+            if (!exp_locked) exp_base_hi_q <= write_value;
+          end
+          REG_EXP_SIZE: begin
+            if (!exp_locked && write_value >= DATA_W'(EXP_SIZE_MIN)
+                && write_value <= DATA_W'(RING_SIZE_MAX) && exp_indices_fit) begin
+              exp_size_q <= write_value[4:0];
+            end
+          end
+          REG_EXP_HEAD: begin
+            if ((write_value >> exp_size_q) == '0) begin
+              exp_head_q <= write_value[15:0];
+            end
+          end
+          REG_ELOG_POP: elog_pop_q <= 1'b1;
           REG_IRQ_ENABLE: irq_enable_q <= write_value[IRQ_W-1:0];
           REG_SCRUB_PERIOD: scrub_period_q <= write_value;
           REG_SWEEP_PERIOD: sweep_period_q <= write_value;
@@ -390,6 +447,11 @@ module ery_regs #(
       REG_CPL_SIZE: read_value = {27'd0, cpl_size_q};
       REG_CPL_HEAD: read_value = {16'd0, cpl_head_q};
       REG_CPL_TAIL: read_value = {16'd0, status_i.cpl_tail};
+      REG_EXP_BASE_LO: read_value = {exp_base_lo_q, 12'd0};
+      REG_EXP_BASE_HI: read_value = exp_base_hi_q;
+      REG_EXP_SIZE: read_value = {27'd0, exp_size_q};
+      REG_EXP_HEAD: read_value = {16'd0, exp_head_q};
+      REG_EXP_TAIL: read_value = {16'd0, status_i.exp_tail};
       REG_IRQ_STATUS: read_value = DATA_W'(irq_status_q);
       REG_IRQ_ENABLE: read_value = DATA_W'(irq_enable_q);
       REG_SCRUB_PERIOD: read_value = scrub_period_q;
@@ -397,6 +459,12 @@ module ery_regs #(
       REG_TS_PRESCALE: read_value = ts_prescale_q;
       REG_CMD_COUNT: read_value = cmd_count_q;
       REG_CMD_ERRORS: read_value = cmd_errors_q;
+      REG_ECC_CORRECTED: read_value = status_i.ecc_corrected;
+      REG_ECC_UNCORRECTED: read_value = status_i.ecc_uncorrected;
+      REG_ELOG_STATUS: read_value = {status_i.elog_dropped, 11'd0, status_i.elog_entries};
+      REG_ELOG_LOC: read_value = status_i.elog_loc;
+      REG_ELOG_COUNT: read_value = {16'd0, status_i.elog_count};
+      REG_ELOG_TIME: read_value = status_i.elog_time;
       default: begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           for (int unsigned event_index = 0; event_index < EVENTS; event_index++) begin
@@ -415,12 +483,19 @@ module ery_regs #(
   assign cfg_o.inject_en = inject_en_q;
   assign cfg_o.token_share = token_share_q;
   assign cfg_o.maint_share = maint_share_q;
+  assign cfg_o.scrub_period = scrub_period_q;
   assign cfg_o.cmd_base = {cmd_base_hi_q, cmd_base_lo_q, 12'd0};
   assign cfg_o.cmd_size_log2 = cmd_size_q;
   assign cfg_o.cmd_tail = cmd_tail_q;
   assign cfg_o.cpl_base = {cpl_base_hi_q, cpl_base_lo_q, 12'd0};
   assign cfg_o.cpl_size_log2 = cpl_size_q;
   assign cfg_o.cpl_head = cpl_head_q;
+  assign cfg_o.sweep_period = sweep_period_q;
+  assign cfg_o.ts_prescale = ts_prescale_q;
+  assign cfg_o.exp_base = {exp_base_hi_q, exp_base_lo_q, 12'd0};
+  assign cfg_o.exp_size_log2 = exp_size_q;
+  assign cfg_o.exp_head = exp_head_q;
+  assign elog_pop = elog_pop_q;
   assign cmd_doorbell = cmd_doorbell_q;
   assign cpl_doorbell = cpl_doorbell_q;
 
