@@ -21,8 +21,8 @@ completion the host had read before the key was accepted.
 Completions must come in ring order with the command id, opcode and status that the model gives. The
 testbench records the token position of every fence and the cycle in which its completion is written.
 No result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at
-most one fence is open, every result ahead of a fence must also be accepted before any key behind the
-next fence is admitted. Monitors on every port check the handshakes and the bursts, and every valid and
+most one fence is open, no key behind the next fence may be admitted in either lane before the open
+fence's completion write is issued or before every result ahead of the open fence has been accepted. Monitors on every port check the handshakes and the bursts, and every valid and
 ready output of the top must be low in every cycle held in reset. Each test ends with a probe key in
 each lane, whose stamp must equal the number of committed tokens.
 
@@ -213,12 +213,14 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        in at least eight cycles of it and in every cycle of each later reset, the cycle in which
        ``rst_n`` falls included
      - resets of 1 and 6 cycles with commands outstanding, a register read posted and a key in every
-       cycle, then a reload
+       cycle of both lanes, then a reload
      - reset rule of the interface specification, model
    * - ``top``
      - ``BackpressureTest``
-     - fixed latency after output stalls, admission resuming at once, tokens entering during a stall
-     - stalls of 1, 7 and 200 cycles under keys in every cycle, 12 writes during each 200-cycle stall
+     - fixed latency after output stalls, admission resuming at once, tokens entering during a stall,
+       in each lane
+     - stalls of 1, 7 and 200 cycles under keys in every cycle of both lanes, those of lane 1 three
+       cycles after those of lane 0, 12 writes during each 200-cycle stall
      - LAT, model
    * - ``top``
      - ``MidTrafficResetTest``
@@ -263,7 +265,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
-   * - ``update``
+   * - ``update``, ``top_full``
      - ``BatchTooLongTest``
      - OK for a batch of exactly the largest size and for one closed by a NOP, BATCH_TOO_LONG for the
        token past it (a write or a closing FENCE) and BATCH_ABORTED for the rest, no token of a refused
@@ -478,6 +480,38 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        cancelling
      - writes with chosen positions and injection enabled
      - SECDED encoder of the model
+   * - ``cmd_parse``
+     - ``batches_commit_and_roll_back``
+     - commit and rollback of the largest batch, of one token too long, of the largest batch closed by a
+       NOP and by a FENCE, of batches failing in the middle and in their last command, chained NOP,
+       FENCE, FLUSH and READ, MAP_WR in batches and an undefined opcode in a batch, at least six
+       rollbacks
+     - directed streams with FIFO space and completion ready at 100 % and 60 %
+     - model
+   * - ``cmd_parse``
+     - ``batch_bus_errors``
+     - batches cut by fetch errors
+     - 40 random batches of 1 to 18 commands, 8 % of the entries fetched with an error response
+     - model
+   * - ``cmd_parse``
+     - ``map_fence_flush_validation``
+     - tree-map masks at and above ``trees``, reserved bits of MAP_WR, FENCE and FLUSH in every word,
+       flush flows at and above ``flows``, fences back to back
+     - directed commands, the fence release signal 1 to 30 cycles after each fence completion
+     - model
+   * - ``cmd_parse``
+     - ``fence_holds_the_next``
+     - the writes between two fences pushed and completed, the second FENCE and everything behind it
+       held until the first is released
+     - FENCE, 6 writes, FENCE, 6 writes with the release 300 cycles late, then 30 batches ended by
+       fences under 60 % backpressure
+     - model
+   * - ``cmd_parse``
+     - ``random_batches``
+     - nothing lost, duplicated or reordered in random batch streams
+     - 800 commands, 70 % chained, with fences, tree-map writes, NOPs and flushes, 5 % bit flips, runs
+       of the largest batch length, random backpressure and fence release delays
+     - model
    * - ``cmd_parse``
      - ``stalls_on_tokens_and_completions``
      - nothing lost, duplicated or reordered through long stalls

@@ -173,6 +173,9 @@ class BatchTooLongTest(UpdateTest):
     async def scenario(self, env):
         bench = env.bench
         rng = random.Random(env.seed)
+
+        # the ring driver frees an entry at its completion, so a ring of 64 cannot hold a full-size batch
+        env.ring.cmd_log2 = 8
         await env.ring.configure()
         env.ring.strict_status = False
         table = await install_ports(env)
@@ -196,25 +199,30 @@ class BatchTooLongTest(UpdateTest):
                     f"the model took {env.host.tokens - tokens} tokens, the plan has {3 * largest}")
         await bench.wait(4 * env.latency)
 
-        # the same refusal parsed while a fence waits on both outputs
-        length = 300
+        # the same refusal parsed while a fence waits on both outputs, with NOPs behind it so that the
+        # commands from the fence on ask for more entries than the completion buffer holds
+        length = 600
         stall_start = bench.cycle + 2
         stall_outputs(env, LANES, stall_start, length)
         await bench.wait(env.latency + 8)
         first = len(env.ring.history)
+        held = env.cfg.cpl_entries
+        filler = held + 8 - len(too_long) - 2
         cases = [
             ([fence()], [OK]),
             (chain(table.rewrites(largest + 1, rng, draft=True)), too_long),
             (table.rewrites(1, rng), [OK]),
-            ([nop()], [OK]),
+            ([nop() for _ in range(filler)], [OK] * filler),
         ]
+        fence_entry = (env.ring.tail + len(env.ring.pending)) % env.ring.cmd_size
         for commands, _ in cases:
             env.submit(commands)
         await bench.wait_until(lambda: bench.cycle >= stall_start + length - 20, length, "stall end")
         head = await env.regs.read(regmap.CMD_HEAD)
-        bench.check(head == env.ring.tail,
-                    f"CMD_HEAD {head} near the end of the stall, the ring tail is {env.ring.tail}: "
-                    f"commands behind the open fence were not taken")
+        taken = (head - fence_entry) % env.ring.cmd_size
+        bench.check(taken == held,
+                    f"CMD_HEAD {head} near the end of the stall: {taken} commands from the open fence on were "
+                    f"taken, and the completion buffer holds {held}")
         early = [c.cmd_id for c in env.ring.history[first:] if c.written >= 0]
         bench.check(not early, f"completions of commands {early} written while the fence waits on the outputs")
         await env.wait_commands()
@@ -312,8 +320,8 @@ def chained_fence():
 
 @pyuvm.test()
 class BatchAbortTest(UpdateTest):
-    """Batches failing at their last command, in their middle and on a chained NOP or FENCE are dropped
-    whole in both lanes, with committed tokens ahead of them and good batches behind."""
+    """Batches failing at their last command, in their middle, on a chained NOP or FENCE and on a failed
+    fetch are dropped whole in both lanes, with committed tokens ahead of them and good batches behind."""
 
     budget = 30_000
 
@@ -342,13 +350,33 @@ class BatchAbortTest(UpdateTest):
         ]
         rejected = 0
         for index, (commands, statuses) in enumerate(failing):
+            longest = index == len(failing) - 1
             if index == 2:
                 stall_outputs(env, (0,), bench.cycle + 2, 200)
-            ahead = [(table.rewrites(1, rng), [OK]) for _ in range(3)]
+
+            # lane 1 lags a full token FIFO behind lane 0 while the longest batch is pushed and rolled back
+            if longest:
+                stall_outputs(env, (0,), bench.cycle + 2, 600)
+            ahead = [(table.rewrites(1, rng), [OK]) for _ in range(env.cfg.token_fifo_depth if longest else 3)]
             behind = (chain(table.rewrites(4, rng)), [OK] * 4)
             await self.run_batches(env, ahead + [(chain(commands), statuses), behind])
             rejected += len(statuses)
             await bench.wait(rng.randrange(3 * env.latency))
+
+        # a failed fetch ends the batch as if its chain flag were clear, so the commands after it commit
+        # as a batch of their own
+        start = len(env.ring.history)
+        held = drafts(4)
+        for command in held:
+            command.chain = 1
+        env.submit(held[:3])
+        env.ring.submit(held[3].to_bytes(), error_beats=(0,))
+        env.submit(chain(table.rewrites(2, rng)))
+        await env.wait_commands()
+        statuses = [c.status for c in env.ring.history[start:]]
+        planned = [int(status) for status in [ABORTED] * 3 + [CmdStatus.BUS_ERROR, OK, OK]]
+        bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
+        rejected += 4
 
         await self.finish(env)
         errors = await env.regs.read(regmap.CMD_ERRORS) - errors_before
@@ -444,7 +472,7 @@ class LeafSplitTest(UpdateTest):
 @pyuvm.test()
 class FenceStallTest(UpdateTest):
     """A delete and a fence issued while both outputs, then one of them, hold hits on the deleted flow,
-    and last a second fence behind the first."""
+    and last a second fence closing a batch behind the first."""
 
     budget = 40_000
 
@@ -457,10 +485,10 @@ class FenceStallTest(UpdateTest):
         length = 300
 
         for stalled, second in ((LANES, False), ((0,), False), ((1,), False), ((0,), True)):
-            await bench.wait(3 * env.latency)
             where = rng.choice(sorted(table.held))
             port, flow = table.held[where]
             saturate(env, PortKeys(table, ports=[port] + table.ports[:2]))
+            await bench.wait(3 * env.latency)
             for board in env.scoreboards:
                 board.check_answers()
                 board.kept = []
@@ -472,7 +500,7 @@ class FenceStallTest(UpdateTest):
             first = len(env.ring.history)
             env.submit([table.clear(where), fence()])
             if second:
-                env.submit(table.rewrites(1, rng) + [fence()] + table.rewrites(1, rng))
+                env.submit(chain(table.rewrites(3, rng) + [fence()]) + table.rewrites(1, rng))
             env.submit([nop()])
             await env.wait_commands()
             fences = [command for command in env.ring.history[first:] if command.fence]
@@ -497,15 +525,64 @@ class FenceStallTest(UpdateTest):
                 bench.check(not early, f"lane {board.lane} keys (accepted cycle, stamp) {early[:4]} were accepted "
                                        f"after the completion of the fence at token {position} was written "
                                        f"in cycle {completion}")
+            # the batch that the second fence closes commits only once the first has completed
             if second:
                 bench.check(len(fences) == 2 and fences[1].written > completion,
                             "the second fence completed before the first")
+                release = max(cycle for res, cycle in handshakes[0] if res.stamp <= position)
+                held_from = fences[1].position - 3
+                early = [(record.accepted, res.stamp) for record, res in env.scoreboards[1].kept
+                         if record.accepted <= release - 2 and res.stamp > held_from]
+                bench.check(not early, f"lane 1 keys (accepted cycle, stamp) {early[:4]} passed tokens of the batch "
+                                       f"closed by the second fence before the first fence was released in "
+                                       f"lane 0 in cycle {release}")
 
             # the host reuses the flow index only now
             await env.load([table.put(where, port + 0x1000, flow)])
 
         for board in env.scoreboards:
             board.kept = None
+        await self.finish(env)
+
+
+@pyuvm.test()
+class FenceAlignmentTest(UpdateTest):
+    """A fence with a lone key in each lane placed at every offset around it, so that the fence leaves a
+    lane in each cycle around its key's result handshake, and no key behind it to wait for."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.ring.configure()
+        table = await install_ports(env, per_tree=2)
+        await env.drain()
+        make_key = PortKeys(table)
+        handshakes = log_handshakes(env)
+        for lane in LANES:
+            env.monitors[lane].pattern = ReadyPattern(env.seed + lane, probability=0.7)
+
+        # cycles from the handshake of a result ahead of the fence to the fence's completion write
+        gaps = ([], [])
+        for offset in range(16, 80):
+            env.submit([fence()])
+            await bench.wait(offset)
+            env.sources[0].push(make_key(rng)[0])
+            await bench.wait(rng.randrange(3))
+            env.sources[1].push(make_key(rng)[0])
+            await env.wait_commands(limit=400)
+            await env.drain()
+            done = env.ring.history[-1]
+            for lane in LANES:
+                res, cycle = handshakes[lane][-1]
+                if res.stamp <= done.position:
+                    gaps[lane].append(done.written - cycle)
+        for lane in LANES:
+            self.logger.info("lane %d: %d keys ahead of their fence, completion written %s cycles after "
+                             "their results", lane, len(gaps[lane]), sorted(set(gaps[lane]))[:8])
+            bench.check(len(gaps[lane]) >= 8 and min(gaps[lane]) <= 8,
+                        f"lane {lane} keys never met their fence's exit: gaps {sorted(gaps[lane])}")
         await self.finish(env)
 
 
@@ -582,7 +659,7 @@ class MoveDoubleHitTest(UpdateTest):
 @pyuvm.test()
 class RebuildSwapTest(UpdateTest):
     """A live tree rebuilt into the spare under traffic and swapped in by one tree-map write, then a second
-    tree rebuilt into the tree that the first swap freed."""
+    tree rebuilt into the tree that the first swap freed, its last writes and the swap as one batch."""
 
     budget = 40_000
 
@@ -598,7 +675,7 @@ class RebuildSwapTest(UpdateTest):
         saturate(env, keys)
 
         # the second rebuild goes into the tree that the first swap freed
-        for _ in range(2):
+        for round in range(2):
             spare = builder.spare
             tree = max(builder.live_trees(), key=lambda live: len(builder.images[live].rule_ids()))
             moved = [builder.rules[rule_id] for rule_id in builder.images[tree].rule_ids()]
@@ -610,6 +687,11 @@ class RebuildSwapTest(UpdateTest):
             update = builder.rebuild(tree)
             bench.check(update.ok, f"tree {tree} does not fit the spare: {update.how}")
             bench.check(update.commands[-1].opcode == Opcode.MAP_WR, "the rebuild does not end with a tree-map write")
+            batch = set()
+            if round == 1:
+                chain(update.commands[-env.cfg.max_batch:])
+                end = env.host.tokens + len(update.commands)
+                batch = set(range(end - env.cfg.max_batch + 1, end))
             env.submit(update.commands)
             swap = env.host.tokens
             await env.wait_commands(limit=20 * len(update.commands) + 2000)
@@ -624,6 +706,8 @@ class RebuildSwapTest(UpdateTest):
                 board = env.scoreboards[lane]
                 board.check_answers()
                 before = after = 0
+                inside = sorted({res.stamp for _, res in board.kept} & batch)
+                bench.check(not inside, f"lane {lane} answered keys at stamps {inside} inside the swap batch")
                 for record, res in board.kept:
                     rule = next((rule for rule in moved if rule.matches(record.key)), None)
                     if rule is None:

@@ -39,7 +39,8 @@ TREE_RES = (("hit", 1), ("flow", FLOW_W), ("conflict", 1), ("ecc_err", 1), ("err
 SCRUB_CHECK = (("valid", 1), ("single", 8), ("uncorrectable", 8), ("fix", 1), ("fix_slot", 3),
                ("fix_codeword", RULE_CW_W))
 KEY_SLOT = (("key", KEY_WIDTH), ("length", 14), ("tag", 16), ("stamp", 32))
-CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64))
+CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64), ("batch_held", 1),
+       ("batch_abort", 1))
 KEY_SLOT_W = sum(width for _, width in KEY_SLOT)
 
 
