@@ -405,9 +405,9 @@ module ery_leaf_stage #(
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
-    scrub_check_o.single = ery_pkg::LEAF_SLOTS_C'(scrub_single_q);
-    scrub_check_o.uncorrectable = ery_pkg::LEAF_SLOTS_C'(scrub_uncorrectable_q);
-    scrub_check_o.fix = |scrub_single_q;
+    scrub_check_o.single = scrub_valid_q ? ery_pkg::LEAF_SLOTS_C'(scrub_single_q) : '0;
+    scrub_check_o.uncorrectable = scrub_valid_q ? ery_pkg::LEAF_SLOTS_C'(scrub_uncorrectable_q) : '0;
+    scrub_check_o.fix = scrub_valid_q && (|scrub_single_q);
     scrub_check_o.fix_slot = scrub_fix_slot_q;
     scrub_check_o.fix_codeword = scrub_fix_codeword_q;
   end

@@ -167,9 +167,9 @@ module ery_root_stage #(
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
-    scrub_check_o.single[0] = scrub_single_q;
-    scrub_check_o.uncorrectable[0] = scrub_uncorrectable_q;
-    scrub_check_o.fix = scrub_single_q;
+    scrub_check_o.single[0] = scrub_valid_q && scrub_single_q;
+    scrub_check_o.uncorrectable[0] = scrub_valid_q && scrub_uncorrectable_q;
+    scrub_check_o.fix = scrub_valid_q && scrub_single_q;
     scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
   end
 
