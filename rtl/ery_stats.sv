@@ -143,8 +143,8 @@ module ery_stats #(
   logic sum_valid_q;
   logic [HALF_W:0] sum_packets_q;
   logic [HALF_W:0] sum_low_q;
-  logic [HALF_W-1:0] sum_high_a_q;
-  logic [HALF_W-1:0] sum_high_b_q;
+  logic [HALF_W:0] sum_high_q;
+  logic [HALF_W:0] sum_high_inc_q;
   logic sum_error_q;
   logic [HALF_W:0] sum_high;
   logic flush_rsp_valid_q;
@@ -475,13 +475,15 @@ module ery_stats #(
       part_q <= returned_q;
       sum_packets_q <= {1'b0, part_q.packets} + {1'b0, returned_q.packets};
       sum_low_q <= {1'b0, part_q.bytes[HALF_W-1:0]} + {1'b0, returned_q.bytes[HALF_W-1:0]};
-      sum_high_a_q <= part_q.bytes[2*HALF_W-1:HALF_W];
-      sum_high_b_q <= returned_q.bytes[2*HALF_W-1:HALF_W];
+      sum_high_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
+          + {1'b0, returned_q.bytes[2*HALF_W-1:HALF_W]};
+      sum_high_inc_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
+          + {1'b0, returned_q.bytes[2*HALF_W-1:HALF_W]} + 1'b1;
       sum_error_q <= part_q.error || returned_q.error;
     end
   end
 
-  assign sum_high = {1'b0, sum_high_a_q} + {1'b0, sum_high_b_q} + (HALF_W + 1)'(sum_low_q[HALF_W]);
+  assign sum_high = sum_low_q[HALF_W] ? sum_high_inc_q : sum_high_q;
 
   always_ff @(posedge clk) begin
     if (sum_valid_q) begin

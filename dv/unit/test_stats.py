@@ -513,6 +513,13 @@ async def saturation(dut):
     for _ in range(8):
         await bench.step(("hit", 2, 9))
     await bench.audit([2])
+
+    # carry between the halves of a flush sum
+    bench.preload(0, 2, 3, (3 << 32) + 0xFFFFFF00, 0, 0)
+    bench.preload(1, 2, 4, (1 << 32) + 0x200, 0, 0)
+    await bench.idle(12)
+    await bench.step(("flush", 2))
+    await bench.wait_flush()
     bench.model_check(True)
     for _ in range(20):
         await bench.step(("hit", 2, 9))
