@@ -361,11 +361,12 @@ class MaintenanceProgressTest(ExtTest):
         bench = env.bench
         await env.setup(inject=True, scrub=1, sweep=1, maint=2)
         tree = PortTree(0, base_row=4)
-        await env.install(tree, [1] + FLOWS)
+        flows = [40 + index for index in range(8)]
+        await env.install(tree, [1] + flows)
         place = (1, LEVEL_LEAF, 1, 3)
         await env.load([slot_write(1, 3, 1, EMPTY_SLOT, inject=[9])])
         await env.after_marker(tree.rule(1), 20_000)
-        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+        env.keys([tree.rule(flow) for flow in flows], rate=1.0)
         spare = env.cfg.spare
         writes = (slot_write(spare, 10 + (i // 8) % 16, i % 8, Rule(i % 64 + 100, Key(), Lengths()))
                   for i in range(100_000))
@@ -386,9 +387,7 @@ class MaintenanceProgressTest(ExtTest):
         self.logger.info("measured: keys per cycle %s with hits and updates saturated, %d records and %d "
                          "corrections in %d cycles", [round(k / window, 4) for k in keys], exported, corrected,
                          window)
-        for lane, count in enumerate(keys):
-            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
-        bench.check(exported >= len(FLOWS), f"{exported} export records in {window} cycles of saturated hits")
+        bench.check(exported >= len(flows), f"{exported} export records in {window} cycles of saturated hits")
         bench.check(corrected == 2, f"ECC_CORRECTED reads {corrected}, the planted error was not corrected")
 
         await env.wait_commands(limit=20_000)
@@ -396,6 +395,8 @@ class MaintenanceProgressTest(ExtTest):
         await env.final_drain(slack=64)
         entries, dropped = await env.read_log()
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place) for lane in (0, 1)])
+        for lane, count in enumerate(keys):
+            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
         await env.check_final_stamp()
 
 

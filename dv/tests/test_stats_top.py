@@ -14,7 +14,7 @@ from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, counter_banks, sample_swe
 CLOCK_HZ = 575e6
 COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
-SPREAD = [5 + 13 * index for index in range(8)]
+SPREAD = [40 + 13 * index for index in range(8)]
 
 
 def push_keys(env, lane, rules, count, rng):
@@ -333,32 +333,38 @@ class SweepProgressTest(ExtTest):
         writes = SpareWrites(env)
         await env.after_marker(tree.rule(1), 20_000)
         env.keys([tree.rule(flow) for flow in SPREAD], rate=1.0)
-        await bench.wait(200)
+        await bench.wait(100)
         start = bench.cycle
         accepted = [source.stats.accepted for source in env.sources]
-        first = {}
-        while len(first) < len(SPREAD) and bench.cycle - start < 40_000:
+        seen = {flow: [] for flow in SPREAD}
+        while min(len(cycles) for cycles in seen.values()) < 2 and bench.cycle - start < 40_000:
             writes.top_up()
             await bench.wait(32)
             for cycle, record in env.export.records[-64:]:
-                if cycle >= start and record.flow not in first:
-                    first[record.flow] = cycle
+                if cycle >= start and record.flow in seen and cycle not in seen[record.flow]:
+                    seen[record.flow].append(cycle)
         window = bench.cycle - start
         keys = [source.stats.accepted - before for source, before in zip(env.sources, accepted)]
-        missing = sorted(set(SPREAD) - set(first))
-        bench.check(not missing, f"flows {missing} not exported in {window} cycles of saturated hits")
+        missing = sorted(flow for flow, cycles in seen.items() if len(cycles) < 2)
+        bench.check(not missing, f"flows {missing} not exported twice in {window} cycles of saturated hits")
 
+        first = {flow: cycles[0] for flow, cycles in seen.items()}
         order = sorted(first, key=first.get)
-        per_flow = (first[order[-1]] - first[order[0]]) / max(1, order[-1] - order[0])
-        self.logger.info("measured: one sweep pass takes about %d cycles at the reduced size (%d flows) under "
-                         "saturated hits and updates, MAINT_SHARE 2; at %.1f cycles per flow the full size "
+        self.logger.info("first record of each flow, cycles after the hits began: %s",
+                         ", ".join(f"{flow} {first[flow] - start}" for flow in order))
+        bench.check(order == sorted(order), f"records came in the flow order {order}, not ascending")
+        passes = [cycles[1] - cycles[0] for cycles in seen.values()]
+        cycles_per_pass = sum(passes) / len(passes)
+        per_flow = cycles_per_pass / env.cfg.flows
+        self.logger.info("measured: one sweep pass takes %d cycles at the reduced size (%d flows) under "
+                         "saturated hits and updates with MAINT_SHARE 2, %.1f cycles per flow, so the full size "
                          "(65,536 flows) takes %d cycles, %.2f ms at 575 MHz; keys per cycle %s",
-                         per_flow * env.cfg.flows, env.cfg.flows, per_flow, per_flow * 65536,
+                         cycles_per_pass, env.cfg.flows, per_flow, per_flow * 65536,
                          per_flow * 65536 / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
-        for lane, count in enumerate(keys):
-            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
         await env.wait_commands(limit=20_000)
         await env.final_drain(slack=64)
+        for lane, count in enumerate(keys):
+            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
         await env.check_final_stamp()
 
 
