@@ -119,7 +119,7 @@ module ery_lane #(
         filled = carried;
         if (!carried.found) begin
           for (int tree = CFG.trees - 1; tree >= 0; tree--) begin
-            if (tree_check[tree][STAGE_AT].fix) begin
+            if (tree_check[tree][STAGE_AT].valid && tree_check[tree][STAGE_AT].fix) begin
               filled.found = 1'b1;
               filled.tree = ery_pkg::TREE_W'(tree);
               filled.level = stage_level(STAGE_AT);
@@ -211,6 +211,21 @@ module ery_lane #(
   );
 
 `ifndef SYNTHESIS
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_check_checks
+    for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_tree_checks
+      check_beside_scrub_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tree_check[tree][stage].valid
+              |-> slot_pipe[check_position(
+          stage
+      )].kind == ery_pkg::SLOT_SCRUB_RD);
+
+      fix_only_when_checked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tree_check[tree][stage].fix |-> tree_check[tree][stage].valid);
+    end
+  end
+
   slot_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(
       {
