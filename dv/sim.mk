@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export err_log
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export err_log admit
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -59,6 +59,11 @@ ram_SOURCES := dv/unit/ery_ram_tb.sv
 err_log_MODULE := dv.unit.test_err_log
 err_log_TOPLEVEL := ery_err_log_tb
 err_log_SOURCES := dv/unit/ery_err_log_tb.sv
+
+admit_MODULE := dv.unit.test_admit
+admit_TOPLEVEL := ery_admit_tb
+admit_PARAMS := SIZE=1
+admit_SOURCES := dv/unit/ery_admit_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)

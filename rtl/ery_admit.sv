@@ -346,7 +346,7 @@ module ery_admit #(
   assign free_gap = in_free_q && !idle_pop && gap_req && (gap_bank == !phase_q);
   assign free_scrub = in_free_q && !idle_pop && !free_gap && scrub_valid;
   assign maint_scrub_slot = (in_maint_q && maint_scrub_q && scrub_valid) || free_scrub;
-  assign gap_slot = (in_maint_q && !maint_scrub_q) || free_gap;
+  assign gap_slot = (in_maint_q && !maint_scrub_q && (gap_bank == maint_parity_q)) || free_gap;
   assign scrub_ready = maint_scrub_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin

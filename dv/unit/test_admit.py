@@ -1,0 +1,181 @@
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from dv.unit import layouts
+from dv.unit.common import CheckError, configuration, read, reset, start_clock
+
+
+class AdmitBench:
+    """Keys, single tokens, a scrubber and a statistics sweep that all want slots, checked per cycle."""
+
+    def __init__(self, dut, token_share=8, maint_share=8):
+        self.dut = dut
+        self.cfg = configuration(dut)
+        self.token_share = token_share
+        self.maint_share = maint_share
+        self.key_rate = 1.0
+        self.tokens = True
+        self.scrub = False
+        self.scrub_urgent = False
+        self.gaps = False
+        self.rng = random.Random(31)
+        self.scrub_row = 0
+        self.scrub_write = 0
+        self.gap_bank = 0
+        self.gap_switch = None
+        self.counts = {}
+        self.cycle = 0
+
+    def count(self, name, step=1):
+        self.counts[name] = self.counts.get(name, 0) + step
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if not clock:
+            await FallingEdge(dut.clk)
+        dut.key_valid.value = 0
+        dut.tok_valid.value = 0
+        dut.tok_tag.value = 0
+        dut.token_share.value = self.token_share
+        dut.maint_share.value = self.maint_share
+        dut.tables_init_done.value = 1
+        dut.scrub_valid.value = 0
+        dut.scrub_urgent.value = 0
+        dut.scrub_write.value = 0
+        dut.scrub_row.value = 0
+        dut.gap_req.value = 0
+        dut.gap_bank.value = 0
+        if clock:
+            await start_clock(dut)
+        await reset(dut)
+        while not read(dut.init_done):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    async def run(self, cycles):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            # the sweep holds its request through the grant cycle and turns to the other bank at the next edge
+            if self.gap_switch is not None and self.cycle >= self.gap_switch:
+                self.gap_bank ^= 1
+                self.gap_switch = None
+            dut.key_valid.value = int(self.rng.random() < self.key_rate)
+            dut.tok_valid.value = int(self.tokens)
+            dut.tok_tag.value = self.cycle & 0xFF
+            dut.scrub_valid.value = int(self.scrub)
+            dut.scrub_urgent.value = int(self.scrub_urgent)
+            dut.scrub_write.value = self.scrub_write
+            dut.scrub_row.value = self.scrub_row
+            dut.gap_req.value = int(self.gaps)
+            dut.gap_bank.value = self.gap_bank
+            await ReadOnly()
+            accepted = read(dut.key_valid) and read(dut.key_ready)
+            taken = read(dut.scrub_valid) and read(dut.scrub_ready)
+            popped = read(dut.tok_pop)
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            self.count("keys", accepted)
+            self.count("tokens", popped)
+            self.check_slot(taken)
+
+    def check_slot(self, taken):
+        # a scrub slot handed over in a cycle is on slot_out from the next edge on
+        dut = self.dut
+        kind = read(dut.slot_kind)
+        if taken:
+            want_kind = layouts.SLOT_SCRUB_WR if self.scrub_write else layouts.SLOT_SCRUB_RD
+            if kind != want_kind or read(dut.slot_row) != self.scrub_row:
+                raise CheckError(f"cycle {self.cycle}: slot kind {kind} row {read(dut.slot_row)} after the scrub "
+                                 f"transfer, expected kind {want_kind} row {self.scrub_row}")
+            self.count("scrub_slots")
+            self.scrub_row = (self.scrub_row + 1) % 32
+            self.scrub_write ^= 1
+        elif kind in (layouts.SLOT_SCRUB_RD, layouts.SLOT_SCRUB_WR):
+            raise CheckError(f"cycle {self.cycle}: scrub slot kind {kind} that was never handed over")
+        if read(dut.gap_grant):
+            if not self.gaps:
+                raise CheckError(f"cycle {self.cycle}: gap granted with no request")
+            if kind != layouts.SLOT_BUBBLE or read(dut.phase_o) != self.gap_bank:
+                raise CheckError(f"cycle {self.cycle}: gap granted on slot kind {kind} in phase "
+                                 f"{read(dut.phase_o)} for bank {self.gap_bank}")
+            self.count(f"gaps{self.gap_bank}")
+            self.gap_switch = self.cycle + 1
+
+    async def measure(self, cycles):
+        before = dict(self.counts)
+        await self.run(cycles)
+        return {name: value - before.get(name, 0) for name, value in self.counts.items()}
+
+
+@cocotb.test()
+async def saturated_keys_tokens_and_maintenance(dut):
+    """With keys, tokens, overdue scrubs and gap requests in every cycle, keys keep seven slots in eight
+    and maintenance takes one reserved slot in M, serving both statistics banks."""
+    for maint_share in (2, 8):
+        bench = AdmitBench(dut, token_share=8, maint_share=maint_share)
+        bench.scrub = bench.scrub_urgent = bench.gaps = True
+        await bench.start(clock=maint_share == 2)
+        await bench.run(500)
+        window = 8000
+        got = await bench.measure(window)
+        ticks = window / 8
+        maintenance = got.get("scrub_slots", 0) + got.get("gaps0", 0) + got.get("gaps1", 0)
+        dut._log.info("M=%d: %s", maint_share, got)
+        if got["keys"] + 1 < 7 * window / 8:
+            raise CheckError(f"M={maint_share}: {got['keys']} keys in {window} cycles")
+        if not ticks / maint_share - 2 <= maintenance <= ticks / maint_share + 2:
+            raise CheckError(f"M={maint_share}: {maintenance} maintenance slots in {ticks:.0f} ticks")
+        if min(got.get("gaps0", 0), got.get("gaps1", 0), got.get("scrub_slots", 0)) < maintenance / 8:
+            raise CheckError(f"M={maint_share}: one maintenance kind starves: {got}")
+
+
+@cocotb.test()
+async def free_slots_serve_maintenance(dut):
+    """Without overdue requests, scrubs and gaps take only slots that no key or token wanted."""
+    bench = AdmitBench(dut, token_share=8, maint_share=8)
+    bench.key_rate = 0.6
+    bench.tokens = False
+    bench.scrub = bench.gaps = True
+    await bench.start()
+    got = await bench.measure(4000)
+    dut._log.info("%s", got)
+    offered_free = 4000 - got["keys"]
+    if got.get("scrub_slots", 0) < 100 or got.get("gaps0", 0) < 100 or got.get("gaps1", 0) < 100:
+        raise CheckError(f"free slots were not used for maintenance: {got}")
+    if got.get("scrub_slots", 0) + got.get("gaps0", 0) + got.get("gaps1", 0) > offered_free:
+        raise CheckError(f"maintenance took key slots: {got}")
+
+
+@cocotb.test()
+async def waits_for_every_table(dut):
+    """Admission opens only when its own walk and the other tables' walks are done."""
+    bench = AdmitBench(dut)
+    dut.tables_init_done.value = 0
+    dut.key_valid.value = 1
+    dut.tok_valid.value = 0
+    dut.token_share.value = 8
+    dut.maint_share.value = 8
+    dut.scrub_valid.value = 1
+    dut.scrub_urgent.value = 1
+    dut.scrub_write.value = 0
+    dut.scrub_row.value = 0
+    dut.gap_req.value = 1
+    dut.gap_bank.value = 0
+    await start_clock(dut)
+    await reset(dut)
+    for cycle in range(bench.cfg.level_rows_max + bench.cfg.leaf_rows + 200):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if read(dut.init_done) or read(dut.key_ready) or read(dut.scrub_ready) or read(dut.gap_grant):
+            raise CheckError(f"cycle {cycle}: admission opened before the other tables were ready")
+    await FallingEdge(dut.clk)
+    dut.tables_init_done.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    if not read(dut.init_done) or not read(dut.key_ready):
+        raise CheckError("admission did not open once every table was ready")
