@@ -247,6 +247,8 @@ async def hold_record(test, env):
         round_time = await bench.wait_until(lambda: export.written >= target, 20_000, "records of one round")
         rounds += 1
 
+    # the last round ended as the sweep passed the fillers, so it is let move on before the final hits
+    await bench.wait(round_time // 2)
     target = export.written + free
     for f in fillers[:free]:
         env.sources[0].push(key_in_rule(tree.rule(f), rng), 64)
