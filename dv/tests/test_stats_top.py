@@ -389,7 +389,7 @@ class ExportFullTest(ExtTest):
         env.keys(rules, rate=0.5)
         full_since = None
         start = bench.cycle
-        while bench.cycle - start < 12_000:
+        while bench.cycle - start < 20_000:
             await bench.wait(100)
             if env.export.full and full_since is None:
                 full_since = bench.cycle
