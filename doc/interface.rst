@@ -450,9 +450,11 @@ the tokens, and ``tready`` is held low for the next slot of that parity that doe
 batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
 its credit to the tokens. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
 slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
-are offered in every cycle, tokens and maintenance together take at most one slot in N over any long
-window, so a lane accepts at least seven keys in eight cycles at N = 8, and a statistics bank of either
-parity receives a gap within 2·M ticks.
+are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B slots in any window
+of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
+token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
+seven keys in eight over a long run, and a statistics bank of either parity receives a gap within 2·M
+ticks.
 
 Lookup
 ------

@@ -179,3 +179,20 @@ async def waits_for_every_table(dut):
     await ReadOnly()
     if not read(dut.init_done) or not read(dut.key_ready):
         raise CheckError("admission did not open once every table was ready")
+
+
+@cocotb.test()
+async def saved_credit_bound(dut):
+    """Credit saved while no token waits is spent later, so a window holds at most the largest batch in
+    token slots beyond one slot in N."""
+    bench = AdmitBench(dut, token_share=8, maint_share=2)
+    bench.tokens = False
+    bench.scrub = bench.scrub_urgent = bench.gaps = True
+    await bench.start()
+    await bench.run(400)
+    bench.tokens = True
+    window = 8000
+    got = await bench.measure(window)
+    dut._log.info("after a full credit: %s", got)
+    if got["keys"] + 1 + bench.cfg.max_batch < 7 * window / 8:
+        raise CheckError(f"{got['keys']} keys in {window} cycles, below the bound with a saved credit")
