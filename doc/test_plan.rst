@@ -82,6 +82,14 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_ram_tb``
      - both
      - ``dv/unit/test_ram.py``
+   * - ``err_log``
+     - ``ery_err_log_tb``
+     - none
+     - ``dv/unit/test_err_log.py``
+   * - ``admit``
+     - ``ery_admit_tb``
+     - reduced
+     - ``dv/unit/test_admit.py``
 
 Existing tests
 --------------
@@ -555,6 +563,12 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - init and a fresh stream after a reset behaving as from the start
      - reset in the middle of a stream
      - leaf function of the model
+   * - ``leaf_stage``
+     - ``scrub_read_check_and_write``
+     - every slot's class in a scrub read, the lowest correctable slot and its codeword carried, rows past
+       the table reported by nobody, scrub writes seen by the keys behind them
+     - 250 rounds of writes with zero to three flipped bits, scrub reads, scrub writes and keys on four rows
+     - the model's SECDED decoder
    * - ``ram``
      - ``macro_choice_and_tiling``
      - the macro that each RAM wrapper above the flop limit is tiled from, and its tile count
@@ -615,6 +629,52 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - nothing from before a reset afterwards, operations from the first cycle after initialization
      - reset with operations in flight
      - counter model of the testbench
+   * - ``err_log``
+     - ``repeats_merge_and_order_holds``
+     - one entry per location in order of arrival, exact repeat counts, ECC counts and the event pulse
+     - events of ten locations on random ports, several per cycle
+     - log model of the test, events in order of arrival
+   * - ``err_log``
+     - ``full_log_drops_and_counts``
+     - new locations dropped and counted once 16 are held, repeats of held ones still merged
+     - events of 40 locations
+     - log model of the test
+   * - ``err_log``
+     - ``pops_against_traffic``
+     - pops in the cycles around events of the oldest location, back-to-back pops
+     - 3,000 cycles of events and at least 300 pops
+     - log model of the test
+   * - ``err_log``
+     - ``hot_location_after_full``
+     - a location repeated in every cycle while the log is full gets an entry after a pop
+     - 16 locations, then one location on two ports per cycle and a pop
+     - log model of the test
+   * - ``err_log``
+     - ``reset_clears_everything``
+     - an empty log and zero counts after a reset in traffic
+     - reset during events
+     - reset values of the specification
+   * - ``admit``
+     - ``saturated_keys_tokens_and_maintenance``
+     - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their
+       phase and in empty slots, scrub slots only when handed over, at M = 2 and 8
+     - keys, tokens, overdue scrubs and gap requests in every cycle
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``free_slots_serve_maintenance``
+     - scrubs and gaps only in slots that no key or token took
+     - keys in 60 % of the cycles, no tokens
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``waits_for_every_table``
+     - no key, scrub or gap before the other tables' walks are done
+     - tables' init status held low past admission's own walk
+     - reset and initialization rules
+   * - ``admit``
+     - ``saved_credit_bound``
+     - at least 7W/8 − B − 1 keys in a window that starts with a full token credit
+     - tokens held back for 400 cycles, then everything saturated
+     - slot scheduling rules of the specification
 
 Planned tests
 -------------
