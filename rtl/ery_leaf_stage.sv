@@ -386,17 +386,19 @@ module ery_leaf_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_reduce_q <= 1'b0;
-      scrub_valid_q  <= 1'b0;
+      scrub_valid_q <= 1'b0;
+      scrub_single_q <= '0;
+      scrub_uncorrectable_q <= '0;
     end else begin
       scrub_reduce_q <= scrub_read_q;
-      scrub_valid_q  <= scrub_reduce_q;
+      scrub_valid_q <= scrub_reduce_q;
+      scrub_single_q <= scrub_reduce_q ? slot_single : '0;
+      scrub_uncorrectable_q <= scrub_reduce_q ? slot_uncorrectable : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (scrub_reduce_q) begin
-      scrub_single_q <= slot_single;
-      scrub_uncorrectable_q <= slot_uncorrectable;
       scrub_fix_slot_q <= fix_slot;
       scrub_fix_codeword_q <= scrub_codeword_q[fix_slot];
     end
@@ -405,9 +407,9 @@ module ery_leaf_stage #(
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
-    scrub_check_o.single = scrub_valid_q ? ery_pkg::LEAF_SLOTS_C'(scrub_single_q) : '0;
-    scrub_check_o.uncorrectable = scrub_valid_q ? ery_pkg::LEAF_SLOTS_C'(scrub_uncorrectable_q) : '0;
-    scrub_check_o.fix = scrub_valid_q && (|scrub_single_q);
+    scrub_check_o.single = ery_pkg::LEAF_SLOTS_C'(scrub_single_q);
+    scrub_check_o.uncorrectable = ery_pkg::LEAF_SLOTS_C'(scrub_uncorrectable_q);
+    scrub_check_o.fix = |scrub_single_q;
     scrub_check_o.fix_slot = scrub_fix_slot_q;
     scrub_check_o.fix_codeword = scrub_fix_codeword_q;
   end

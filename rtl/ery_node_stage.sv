@@ -200,18 +200,20 @@ module ery_node_stage #(
   // scrub check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_read_q  <= 1'b0;
+      scrub_read_q <= 1'b0;
       scrub_valid_q <= 1'b0;
+      scrub_single_q <= 1'b0;
+      scrub_uncorrectable_q <= 1'b0;
     end else begin
-      scrub_read_q  <= node_scrub;
+      scrub_read_q <= node_scrub;
       scrub_valid_q <= scrub_read_q;
+      scrub_single_q <= scrub_read_q && err_single;
+      scrub_uncorrectable_q <= scrub_read_q && err_double;
     end
   end
 
   always_ff @(posedge clk) begin
     if (scrub_read_q) begin
-      scrub_single_q <= err_single;
-      scrub_uncorrectable_q <= err_double;
       scrub_codeword_q <= ram_rdata;
     end
   end
@@ -219,9 +221,9 @@ module ery_node_stage #(
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
-    scrub_check_o.single[0] = scrub_valid_q && scrub_single_q;
-    scrub_check_o.uncorrectable[0] = scrub_valid_q && scrub_uncorrectable_q;
-    scrub_check_o.fix = scrub_valid_q && scrub_single_q;
+    scrub_check_o.single[0] = scrub_single_q;
+    scrub_check_o.uncorrectable[0] = scrub_uncorrectable_q;
+    scrub_check_o.fix = scrub_single_q;
     scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
   end
 

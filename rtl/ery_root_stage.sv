@@ -151,15 +151,17 @@ module ery_root_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_valid_q <= 1'b0;
+      scrub_single_q <= 1'b0;
+      scrub_uncorrectable_q <= 1'b0;
     end else begin
       scrub_valid_q <= root_scrub;
+      scrub_single_q <= root_scrub && err_single;
+      scrub_uncorrectable_q <= root_scrub && err_double;
     end
   end
 
   always_ff @(posedge clk) begin
     if (root_scrub) begin
-      scrub_single_q <= err_single;
-      scrub_uncorrectable_q <= err_double;
       scrub_codeword_q <= root_q;
     end
   end
@@ -167,9 +169,9 @@ module ery_root_stage #(
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
-    scrub_check_o.single[0] = scrub_valid_q && scrub_single_q;
-    scrub_check_o.uncorrectable[0] = scrub_valid_q && scrub_uncorrectable_q;
-    scrub_check_o.fix = scrub_valid_q && scrub_single_q;
+    scrub_check_o.single[0] = scrub_single_q;
+    scrub_check_o.uncorrectable[0] = scrub_uncorrectable_q;
+    scrub_check_o.fix = scrub_single_q;
     scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
   end
 
