@@ -375,8 +375,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - model, error log model
    * - ``protect``
      - ``MaintenanceProgressTest``
-     - export records and a scrub correction under saturated hits and updates, at least seven keys in
-       eight cycles in each lane, measured
+     - export records and a scrub correction under saturated hits and updates, at least 7W/8 − B − 1
+       keys in each lane in a window of W cycles, measured
      - keys in every cycle hitting eight flows, started when a sweep pass has just passed a marker flow
        below them, 40 writes outstanding, a single-bit error in a row that no key reads, 8,000 cycles
      - the specification's target, statistics model
@@ -433,15 +433,16 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - statistics model
    * - ``stats_top``
      - ``SweepProgressTest``
-     - every flow exported under saturated hits and updates, the sweep pass time measured, seven keys in
-       eight cycles
-     - keys in every cycle on eight flows from 5 to 96, started as a pass passes a marker flow, 40
-       writes outstanding, MAINT_SHARE 2. The pass time is the time per flow times the flows.
+     - every flow exported under saturated hits and updates, the sweep's pace measured and a pass
+       computed from it, seven keys in eight cycles less the saved credit
+     - keys in every cycle on eight flows from 40 to 131, started as a pass passes a marker flow, 40
+       writes outstanding, MAINT_SHARE 2
      - statistics model, the specification's target
    * - ``stats_top``
      - ``ExportFullTest``
      - no count lost and no record written twice or into a full ring
-     - hits on 56 flows with the host taking no record until the ring has been full for 3,000 cycles
+     - hits at 0.2 per cycle on 84 flows in three trees, with the host taking no record until the ring
+       has been full for 3,000 cycles
      - statistics model, ring rules
    * - ``stats_top``
      - ``SweepResetTest``

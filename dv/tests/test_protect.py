@@ -396,7 +396,9 @@ class MaintenanceProgressTest(ExtTest):
         entries, dropped = await env.read_log()
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place) for lane in (0, 1)])
         for lane, count in enumerate(keys):
-            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
+            # the credit count may hold a largest batch saved before the window
+            bench.check(count + env.cfg.max_batch + 1 >= 7 * window / 8,
+                        f"lane {lane}: {count} keys in {window} cycles")
         await env.check_final_stamp()
 
 

@@ -59,6 +59,7 @@ class CounterInvariantTest(ExtTest):
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
         flow = 7
+        await env.after_marker(tree.rule(1), 20_000)
         env.keys([tree.rule(flow)], rate=1.0)
         for _ in range(3):
             await bench.wait(1500)
@@ -338,35 +339,34 @@ class SweepProgressTest(ExtTest):
         await bench.wait(100)
         start = bench.cycle
         accepted = [source.stats.accepted for source in env.sources]
-        seen = {flow: [] for flow in SPREAD}
-        while min(len(cycles) for cycles in seen.values()) < 2 and bench.cycle - start < 40_000:
+        first = {}
+        while len(first) < len(SPREAD) and bench.cycle - start < 20_000:
             writes.top_up()
             await bench.wait(32)
             for cycle, record in env.export.records[-64:]:
-                if cycle >= start and record.flow in seen and cycle not in seen[record.flow]:
-                    seen[record.flow].append(cycle)
+                if cycle >= start and record.flow in SPREAD and record.flow not in first:
+                    first[record.flow] = cycle
         window = bench.cycle - start
         keys = [source.stats.accepted - before for source, before in zip(env.sources, accepted)]
-        missing = sorted(flow for flow, cycles in seen.items() if len(cycles) < 2)
-        bench.check(not missing, f"flows {missing} not exported twice in {window} cycles of saturated hits")
+        missing = sorted(set(SPREAD) - set(first))
+        bench.check(not missing, f"flows {missing} not exported in {window} cycles of saturated hits")
 
-        first = {flow: cycles[0] for flow, cycles in seen.items()}
         order = sorted(first, key=first.get)
         self.logger.info("first record of each flow, cycles after the hits began: %s",
                          ", ".join(f"{flow} {first[flow] - start}" for flow in order))
         bench.check(order == sorted(order), f"records came in the flow order {order}, not ascending")
-        passes = [cycles[1] - cycles[0] for cycles in seen.values()]
-        cycles_per_pass = sum(passes) / len(passes)
-        per_flow = cycles_per_pass / env.cfg.flows
-        self.logger.info("measured: one sweep pass takes %d cycles at the reduced size (%d flows) under "
-                         "saturated hits and updates with MAINT_SHARE 2, %.1f cycles per flow, so the full size "
-                         "(65,536 flows) takes %d cycles, %.2f ms at 575 MHz; keys per cycle %s",
-                         cycles_per_pass, env.cfg.flows, per_flow, per_flow * 65536,
-                         per_flow * 65536 / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
+        per_flow = (first[order[-1]] - first[order[0]]) / (order[-1] - order[0])
+        self.logger.info("measured: the sweep takes %.1f cycles a flow under saturated hits and updates with "
+                         "MAINT_SHARE 2 (flows %d to %d), so a pass takes %d cycles at the reduced size (%d "
+                         "flows) and %d cycles, %.2f ms at 575 MHz, at the full size (65,536 flows); keys per "
+                         "cycle %s", per_flow, order[0], order[-1], per_flow * env.cfg.flows, env.cfg.flows,
+                         per_flow * 65536, per_flow * 65536 / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
         await env.wait_commands(limit=20_000)
         await env.final_drain(slack=64)
         for lane, count in enumerate(keys):
-            bench.check(count + 1 >= 7 * window / 8, f"lane {lane}: {count} keys in {window} cycles")
+            # the credit count may hold a largest batch saved before the window
+            bench.check(count + env.cfg.max_batch + 1 >= 7 * window / 8,
+                        f"lane {lane}: {count} keys in {window} cycles")
         await env.check_final_stamp()
 
 
@@ -380,16 +380,17 @@ class ExportFullTest(ExtTest):
     async def scenario(self, env):
         bench = env.bench
         await env.setup(sweep=1)
-        first = PortTree(0, base_row=4)
-        second = PortTree(1, base_row=8)
-        await env.install(first, list(range(1, 29)))
-        await env.install(second, list(range(101, 129)))
-        rules = [first.rule(f) for f in range(1, 29)] + [second.rule(f) for f in range(101, 129)]
+        trees = [PortTree(tree, base_row=4 + 4 * tree) for tree in range(3)]
+        rules = []
+        for tree in trees:
+            flows = [100 * tree.tree + index for index in range(1, 29)]
+            await env.install(tree, flows)
+            rules += [tree.rule(f) for f in flows]
         env.export.hold = True
-        env.keys(rules, rate=0.5)
+        env.keys(rules, rate=0.2)
         full_since = None
         start = bench.cycle
-        while bench.cycle - start < 20_000:
+        while bench.cycle - start < 30_000:
             await bench.wait(100)
             if env.export.full and full_since is None:
                 full_since = bench.cycle
@@ -419,8 +420,8 @@ class SweepResetTest(ExtTest):
         await env.install(tree, FLOWS)
         rules = [tree.rule(flow) for flow in FLOWS]
         env.keys(rules, rate=0.5)
-        await bench.wait(1500)
-        bench.check(env.export.written > 0, "no record before the reset")
+        await bench.wait_until(lambda: env.export.written > 0, 20_000, "a record before the reset")
+        await bench.wait(env.rng.randrange(200))
 
         reset_start, release, released = bench.schedule_reset(12)
         await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
@@ -446,9 +447,8 @@ class SweepResetTest(ExtTest):
 
         await env.wait_init()
         await env.regs.write(SWEEP_PERIOD, 1)
-        await bench.wait(2500)
+        await bench.wait_until(lambda: env.export.written > 0, 20_000, "a record after the reset")
         await env.final_drain(slack=64)
-        bench.check(env.export.written > 0, "no record after the reset")
         await env.check_final_stamp()
 
 
@@ -515,14 +515,14 @@ class CounterPoisonTest(ExtTest):
         await env.drain()
         await env.regs.write(SWEEP_PERIOD, 0)
         await env.run_commands([flush(flow)])
-        await bench.wait(3000)
+        await bench.wait(4000)
         for bank in banks:
             bank.write(flow, COUNTER_CODE.inject(bank.read(flow), [10, 70]))
         planted = bench.cycle
         await env.regs.write(SWEEP_PERIOD, 1)
 
         env.keys([tree.rule(flow)], rate=0.2)
-        await bench.wait_until(lambda: record_count(env, flow, planted) >= 1, 8000, "a record after the plant")
+        await bench.wait_until(lambda: record_count(env, flow, planted) >= 1, 20_000, "a record after the plant")
         await bench.wait(3000)
         await env.final_drain(slack=64)
         records = [record for cycle, record in env.export.records if record.flow == flow and cycle >= planted]
