@@ -57,8 +57,8 @@ class CounterInvariantTest(ExtTest):
         bench = env.bench
         await env.setup(sweep=1, maint=2)
         tree = PortTree(0, base_row=4)
-        await env.install(tree, FLOWS)
-        flow = 7
+        flow = 40
+        await env.install(tree, FLOWS + [flow])
         await env.after_marker(tree.rule(1), 20_000)
         env.keys([tree.rule(flow)], rate=1.0)
         for _ in range(3):
