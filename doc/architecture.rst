@@ -183,11 +183,11 @@ Both banks share one pipeline, which carries the bank with each operation.
    * - t+4
      - forwarding select, 32-bit adds of packets and the low half of bytes, increment of the upper half
    * - t+5
-     - carry select for the upper half, saturation, error bit
+     - carry select for the upper half, saturation, error bit, check bits
    * - t+6
-     - encode and write, sweep response
-   * - t+5, t+6
-     - for the second clear of a flush, sum of the two banks, response at t+7
+     - bank write, sweep response
+   * - t+6, t+7
+     - for the second clear of a flush, sum of the two banks, response at t+8
 
 Reads of one bank come two cycles apart and a write lands five cycles after its read. An operation
 therefore reads stale data when either of the two earlier operations of its bank touched the same flow.

@@ -100,7 +100,8 @@ module ery_stats #(
   logic [ADDR_W-1:0] ram_addr[BANKS];
   logic [COUNTER_CW_W-1:0] ram_wdata;
   logic [COUNTER_CW_W-1:0] ram_rdata[BANKS];
-  logic [COUNTER_CW_W-1:0] write_codeword;
+  logic [COUNTER_CW_W-1:0] new_codeword;
+  logic [COUNTER_CW_W-1:COUNTER_W] write_check_q;
 
   logic [COUNTER_CW_W-1:0] codeword_q;
   logic [COUNTER_W-1:0] checked_data;
@@ -138,6 +139,8 @@ module ery_stats #(
   logic err_valid_q;
   ery_pkg::elog_loc_t err_loc_q;
 
+  logic flush_in_valid_q;
+  counts_t flush_in_q;
   logic part_valid_q;
   counts_t part_q;
   logic sum_valid_q;
@@ -250,14 +253,7 @@ module ery_stats #(
   // counter banks
   // a bank reads only in the cycles of its own phase and writes five cycles after a read, which is
   // always in the other bank's phase, so the single port never sees a read and a write together
-  ery_secded_enc #(
-      .DATA_W(COUNTER_W)
-  ) u_encode (
-      .data    (write_q.counts),
-      .codeword(write_codeword)
-  );
-
-  assign ram_wdata = init_done_q ? write_codeword : '0;
+  assign ram_wdata = init_done_q ? {write_check_q, write_q.counts} : '0;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assign read_req[b] = op_read_q.valid && (op_read_q.bank == 1'(b));
@@ -416,6 +412,14 @@ module ery_stats #(
     end
   end
 
+  // the check bits are encoded a cycle ahead, because the write data fans out to every macro
+  ery_secded_enc #(
+      .DATA_W(COUNTER_W)
+  ) u_encode (
+      .data    (new_counts),
+      .codeword(new_codeword)
+  );
+
   // write and the writes still to be forwarded
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,6 +435,7 @@ module ery_stats #(
     write_q.bank   <= op_carry_q.bank;
     write_q.flow   <= op_carry_q.flow;
     write_q.counts <= new_counts;
+    write_check_q  <= new_codeword[COUNTER_CW_W-1:COUNTER_W];
     written_q[0]   <= write_q;
     written_q[1]   <= written_q[0];
   end
@@ -458,28 +463,36 @@ module ery_stats #(
   // flush sum of both banks, split like the counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      flush_in_valid_q <= 1'b0;
       part_valid_q <= 1'b0;
       sum_valid_q <= 1'b0;
       flush_rsp_valid_q <= 1'b0;
     end else begin
-      if (op_carry_q.valid && op_carry_q.flush) begin
+      flush_in_valid_q <= op_carry_q.valid && op_carry_q.flush;
+      if (flush_in_valid_q) begin
         part_valid_q <= !part_valid_q;
       end
-      sum_valid_q <= op_carry_q.valid && op_carry_q.flush && part_valid_q;
+      sum_valid_q <= flush_in_valid_q && part_valid_q;
       flush_rsp_valid_q <= sum_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (op_carry_q.valid && op_carry_q.flush) begin
-      part_q <= returned_q;
-      sum_packets_q <= {1'b0, part_q.packets} + {1'b0, returned_q.packets};
-      sum_low_q <= {1'b0, part_q.bytes[HALF_W-1:0]} + {1'b0, returned_q.bytes[HALF_W-1:0]};
+      flush_in_q <= returned_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_in_valid_q) begin
+      part_q <= flush_in_q;
+      sum_packets_q <= {1'b0, part_q.packets} + {1'b0, flush_in_q.packets};
+      sum_low_q <= {1'b0, part_q.bytes[HALF_W-1:0]} + {1'b0, flush_in_q.bytes[HALF_W-1:0]};
       sum_high_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
-          + {1'b0, returned_q.bytes[2*HALF_W-1:HALF_W]};
+          + {1'b0, flush_in_q.bytes[2*HALF_W-1:HALF_W]};
       sum_high_inc_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
-          + {1'b0, returned_q.bytes[2*HALF_W-1:HALF_W]} + 1'b1;
-      sum_error_q <= part_q.error || returned_q.error;
+          + {1'b0, flush_in_q.bytes[2*HALF_W-1:HALF_W]} + 1'b1;
+      sum_error_q <= part_q.error || flush_in_q.error;
     end
   end
 
@@ -497,7 +510,14 @@ module ery_stats #(
   assign flush_rsp = flush_rsp_q;
 
   logic unused_stats;
-  assign unused_stats = ^{syndrome, err_any, op_carry_q.length, add_base.last_hit, part_q.last_hit};
+  assign unused_stats = ^{
+    syndrome,
+    err_any,
+    op_carry_q.length,
+    add_base.last_hit,
+    part_q.last_hit,
+    new_codeword[COUNTER_W-1:0]
+  };
 
 `ifndef SYNTHESIS
   logic read_phase_bank_q;
