@@ -179,7 +179,7 @@ module ery_scrub #(
     scrub_urgent = 1'b0;
     scrub_slot   = ery_pkg::make_scrub_rd_slot(read_out);
     if (state_q == SCRUB_READ_REQ) begin
-      scrub_valid  = 1'b1;
+      scrub_valid  = (scrub_period != '0);
       scrub_urgent = overdue_q;
     end else if (state_q == SCRUB_WRITE_REQ) begin
       scrub_valid  = !cancel_now;
@@ -271,7 +271,9 @@ module ery_scrub #(
           end
         end
         SCRUB_READ_REQ: begin
-          if (read_sent) begin
+          if (scrub_period == '0) begin
+            state_q <= SCRUB_IDLE;
+          end else if (read_sent) begin
             state_q    <= SCRUB_READ;
             row_q      <= next_row_q;
             next_row_q <= (next_row_q == ROW_LAST) ? '0 : next_row_q + 1'b1;
@@ -426,10 +428,10 @@ module ery_scrub #(
 
   request_stable_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ |=> scrub_valid
-          && $stable(
+      scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ
+          |=> (scrub_period == '0) || (scrub_valid && $stable(
       scrub_slot
-  ));
+  )));
 `endif
 
 endmodule
