@@ -148,6 +148,8 @@ class StatsBench:
         self.expect_flush.clear()
         self.expect_events = []
         self.flush_open = False
+        # a request held through initialization must wait for init_done
+        self.sweeps.append((0, 1))
         init_cycles = 0
         while True:
             await self.step()
@@ -158,6 +160,8 @@ class StatsBench:
                 raise CheckError("init_done never set")
         if init_cycles != self.cfg.flows:
             raise CheckError(f"initialization took {init_cycles} cycles, expected {self.cfg.flows}")
+        while self.sweeps:
+            await self.step()
         return init_cycles
 
     def bank_of(self, cycle):
@@ -239,6 +243,8 @@ class StatsBench:
                     self.last_touch[(flush_bank, op[1])] = self.cycle + 50
 
         ready = read(dut.sweep_req_ready)
+        if ready and not read(dut.init_done):
+            raise CheckError(f"cycle {self.cycle}: sweep accepted before init_done")
         if ready:
             if request is None or op is not None or request[0] != bank:
                 raise CheckError(f"cycle {self.cycle}: sweep accepted in a slot that is not free for it")
