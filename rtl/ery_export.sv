@@ -52,12 +52,9 @@ module ery_export #(
   localparam int unsigned ENTRY_W = 2;
   localparam int unsigned FLOWS = CFG.flows;
   localparam int unsigned FLOW_INDEX_W = ery_pkg::flow_idx_w(CFG);
-  localparam int unsigned PACKETS_W = 35;
-  localparam int unsigned BYTES_W = 67;
+  localparam int unsigned PACKETS_W = ery_pkg::EXPORT_PACKETS_W;
+  localparam int unsigned BYTES_W = ery_pkg::EXPORT_BYTES_W;
   localparam int unsigned TERMS = 8;
-  localparam int unsigned NODES = 2 * TERMS - 1;
-  localparam int unsigned TREE_DEPTH = 3;
-  localparam int unsigned SUM_CYCLES = 2 * TREE_DEPTH + 1;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned INDEX_W = 16;
@@ -68,42 +65,20 @@ module ery_export #(
   localparam int unsigned PAGE_W = INDEX_W - PAGE_ENTRIES_W;
   localparam int unsigned HIGH_LSB = PAGE_SHIFT + PAGE_W;
   localparam int unsigned ADDR_W = ery_pkg::AXI_ADDR_W;
-  localparam int unsigned GAP_WAIT = 64;
+  localparam int unsigned GAP_WAIT = 16;
   localparam int unsigned GAP_WAIT_W = $clog2(GAP_WAIT + 1);
+  localparam int unsigned GAP_FLIGHT = ery_pkg::stats_delay(CFG) + 2;
+  localparam int unsigned GAP_FLIGHT_W = $clog2(GAP_FLIGHT + 1);
 
   localparam logic [FLOW_INDEX_W-1:0] LAST_FLOW = FLOW_INDEX_W'(FLOWS - 1);
 
-  if (FLOWS < ENTRIES || (FLOWS & (FLOWS - 1)) != 0 || ery_pkg::stats_delay(
-          CFG
-      ) + 8 > GAP_WAIT) begin : g_bad_config
-    $error(
-        "ery_export: %0d flows or a statistics delay of %0d cycles not supported",
-        FLOWS,
-        ery_pkg::stats_delay(
-            CFG
-        )
-    );
+  if (FLOWS < ENTRIES || (FLOWS & (FLOWS - 1)) != 0) begin : g_bad_config
+    $error("ery_export: %0d flows, a power of two of at least %0d is needed", FLOWS, ENTRIES);
   end
 
-  typedef struct packed {
-    logic                 has;
-    logic [31:0]          stamp;
-    logic                 error;
-    logic [PACKETS_W-1:0] packets;
-    logic [BYTES_W-1:0]   bytes;
-  } term_t;
+  typedef ery_pkg::export_term_t term_t;
 
   typedef struct packed {
-    logic                       has;
-    logic [31:0]                stamp;
-    logic                       error;
-    logic [PACKETS_W-1:0]       packets;
-    logic [32:0]                low;
-    logic [1:0][BYTES_W-32-1:0] high;
-  } half_t;
-
-  typedef struct packed {
-    logic                    valid;
     logic                    flush;
     logic [FLOW_W-1:0] flow;
     logic [INDEX_W-1:0]      index;
@@ -140,136 +115,107 @@ module ery_export #(
     return term;
   endfunction
 
-  // later of two last-hit times, taken on the difference so that a wrapped timestamp still
-  // orders correctly within half its range
-  function automatic half_t sum_low(term_t first, term_t second);
-    half_t half;
-    logic [31:0] difference;
-    difference = second.stamp - first.stamp;
-    half.has   = first.has || second.has;
-    if (!second.has || (first.has && $signed(difference) <= 0)) begin
-      half.stamp = first.stamp;
-    end else begin
-      half.stamp = second.stamp;
-    end
-    half.error = first.error || second.error;
-    half.packets = first.packets + second.packets;
-    half.low = {1'b0, first.bytes[31:0]} + {1'b0, second.bytes[31:0]};
-    half.high = {first.bytes[BYTES_W-1:32], second.bytes[BYTES_W-1:32]};
-    return half;
-  endfunction
-
-  function automatic term_t sum_high(half_t half);
-    term_t term;
-    term.has = half.has;
-    term.stamp = half.stamp;
-    term.error = half.error;
-    term.packets = half.packets;
-    term.bytes = {half.high[0] + half.high[1] + (BYTES_W - 32)'(half.low[32]), half.low[31:0]};
-    return term;
-  endfunction
-
   // gather entries, one per flow in flight, at the flow's low index bits
-  logic                   [        ENTRIES-1:0]                 entry_valid_q;
-  logic                   [        ENTRIES-1:0][    FLOW_W-1:0] entry_flow_q;
-  logic                   [        ENTRIES-1:0]                 entry_closed_q;
-  logic                   [        ENTRIES-1:0]                 entry_cancelled_q;
-  logic                   [        ENTRIES-1:0]                 entry_record_q;
-  logic                   [        ENTRIES-1:0][     BANKS-1:0] entry_requested_q;
-  logic                   [        ENTRIES-1:0][     BANKS-1:0] entry_got_q;
-  ery_pkg::stats_counts_t [        ENTRIES-1:0][     BANKS-1:0] entry_counts_q;
-  logic                   [        ENTRY_W-1:0]                 head_q;
+  logic [ENTRIES-1:0] entry_valid_q;
+  logic [ENTRIES-1:0][FLOW_W-1:0] entry_flow_q;
+  logic [ENTRIES-1:0] entry_closed_q;
+  logic [ENTRIES-1:0] entry_cancelled_q;
+  logic [ENTRIES-1:0] entry_record_q;
+  logic [ENTRIES-1:0][BANKS-1:0] entry_requested_q;
+  logic [ENTRIES-1:0][BANKS-1:0] entry_got_q;
+  ery_pkg::stats_counts_t [ENTRIES-1:0][BANKS-1:0] entry_counts_q;
+  logic [ENTRY_W-1:0] head_q;
 
   // sweep
-  logic                                                         pass_q;
-  logic                   [   FLOW_INDEX_W-1:0]                 flow_q;
-  logic                   [   FLOW_INDEX_W-1:0]                 flow_next;
-  logic                                                         current_q;
-  logic                   [               31:0]                 timer_q;
-  logic                   [        ENTRY_W-1:0]                 current_entry;
-  logic                   [        ENTRY_W-1:0]                 next_entry;
-  logic                                                         skip;
-  logic                   [          BANKS-1:0]                 accepted;
-  logic                   [          BANKS-1:0]                 requested_next;
-  logic                                                         advance;
-  logic                                                         pass_start;
-  logic                                                         pass_last;
-  logic                                                         allocate;
-  logic                   [        ENTRY_W-1:0]                 allocate_entry;
-  logic                                                         buffer_empty;
+  logic pass_q;
+  logic [FLOW_INDEX_W-1:0] flow_q;
+  logic [FLOW_INDEX_W-1:0] flow_next;
+  logic current_q;
+  logic [31:0] timer_q;
+  logic [ENTRY_W-1:0] current_entry;
+  logic [ENTRY_W-1:0] next_entry;
+  logic skip;
+  logic [BANKS-1:0] accepted;
+  logic [BANKS-1:0] requested_next;
+  logic advance;
+  logic pass_start;
+  logic pass_last;
+  logic allocate;
+  logic [ENTRY_W-1:0] allocate_entry;
+  logic buffer_empty;
 
   // responses
-  logic                   [          BANKS-1:0]                 response;
-  logic                   [          BANKS-1:0]                 response_to_flush;
-  ery_pkg::stats_counts_t [          BANKS-1:0]                 response_counts;
-  logic                   [          BANKS-1:0][   ENTRY_W-1:0] response_entry;
+  logic [BANKS-1:0] response;
+  logic [BANKS-1:0] response_to_flush;
+  ery_pkg::stats_counts_t [BANKS-1:0] response_counts;
+  logic [BANKS-1:0][ENTRY_W-1:0] response_entry;
 
   // flush
-  logic                                                         flush_open_q;
-  logic                   [         FLOW_W-1:0]                 flush_flow_q;
-  logic                   [          LANES-1:0]                 flush_busy_q;
-  logic                   [          LANES-1:0]                 flush_arrival;
-  logic                                                         flush_opens;
-  logic                   [         FLOW_W-1:0]                 flush_open_flow;
-  logic                   [         FLOW_W-1:0]                 flush_match_flow;
-  logic                                                         flush_matching;
-  logic                   [          LANES-1:0]                 flush_lane_done_q;
-  flush_counts_t          [          LANES-1:0]                 flush_lane_counts_q;
-  logic                   [          BANKS-1:0]                 flush_pending_q;
-  logic                   [          BANKS-1:0]                 flush_got_q;
-  ery_pkg::stats_counts_t [          BANKS-1:0]                 flush_counts_q;
-  logic                                                         flush_summing_q;
-  logic                                                         flush_result_q;
-  flush_counts_t                                                flush_result_counts_q;
-  logic                   [     INFLIGHT_W-1:0]                 flush_wait_q;
-  logic                                                         absorb;
-  logic                   [        ENTRY_W-1:0]                 absorb_entry;
-  logic                                                         flush_push;
-  logic                                                         flush_done;
+  logic flush_open_q;
+  logic [FLOW_W-1:0] flush_flow_q;
+  logic [LANES-1:0] flush_busy_q;
+  logic [LANES-1:0] flush_arrival;
+  logic flush_opens;
+  logic [FLOW_W-1:0] flush_open_flow;
+  logic [FLOW_W-1:0] flush_match_flow;
+  logic flush_matching;
+  logic [LANES-1:0] flush_lane_done_q;
+  flush_counts_t [LANES-1:0] flush_lane_counts_q;
+  logic [BANKS-1:0] flush_pending_q;
+  logic [BANKS-1:0] flush_got_q;
+  ery_pkg::stats_counts_t [BANKS-1:0] flush_counts_q;
+  logic flush_summing_q;
+  logic flush_result_q;
+  flush_counts_t flush_result_counts_q;
+  logic [INFLIGHT_W-1:0] flush_wait_q;
+  logic absorb;
+  logic [ENTRY_W-1:0] absorb_entry;
+  logic flush_push;
+  logic flush_done;
 
   // retire and ring
-  logic                   [        ENTRY_W-1:0]                 head;
-  logic                                                         head_complete;
-  logic                                                         head_retire;
-  logic                                                         record_push;
-  logic                   [        INDEX_W-1:0]                 ring_mask_q;
-  logic                   [        INDEX_W-1:0]                 reserve_q;
-  logic                   [        INDEX_W-1:0]                 reserve_next;
-  logic                                                         phase_q;
-  logic                                                         ring_room;
-  logic                   [     INFLIGHT_W-1:0]                 inflight_q;
-  logic                   [    OUT_COUNT_W-1:0]                 out_credit_q;
-  logic                                                         b_take;
-  logic                   [        INDEX_W-1:0]                 tail_q;
+  logic [ENTRY_W-1:0] head;
+  logic head_complete;
+  logic head_retire;
+  logic record_push;
+  logic [INDEX_W-1:0] ring_mask_q;
+  logic [INDEX_W-1:0] reserve_q;
+  logic [INDEX_W-1:0] reserve_next;
+  logic phase_q;
+  logic ring_room;
+  logic [INFLIGHT_W-1:0] inflight_q;
+  logic [OUT_COUNT_W-1:0] out_credit_q;
+  logic b_take;
+  logic [INDEX_W-1:0] tail_q;
 
   // sum tree
-  side_t                                                        side_in;
-  term_t                  [          TERMS-1:0]                 terms_in;
-  term_t                  [          NODES-1:0]                 node_q;
-  half_t                  [          TERMS-2:0]                 half_q;
-  side_t                  [     SUM_CYCLES-1:0]                 side_q;
-  term_t                                                        total;
-  side_t                                                        total_side;
-  logic                                                         packets_saturate;
-  logic                                                         bytes_saturate;
-  record_t                                                      record_out;
+  side_t side_in;
+  term_t [TERMS-1:0] terms_in;
+  term_t total;
+  side_t total_side;
+  logic sum_valid_in;
+  logic total_valid;
+  logic packets_saturate;
+  logic bytes_saturate;
+  record_t record_out;
 
   // output
-  logic                                                         out_push;
-  logic                                                         out_pop;
-  logic                                                         out_full;
-  logic                                                         out_empty;
-  logic                   [    OUT_COUNT_W-1:0]                 out_count;
-  record_t                                                      out_head;
-  logic                                                         slot_free;
-  logic                   [           PAGE_W:0]                 page_sum;
-  logic                   [ADDR_W-HIGH_LSB-1:0]                 base_high_next_q;
-  logic                                                         bready_q;
+  logic out_push;
+  logic out_pop;
+  logic out_full;
+  logic out_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  record_t out_head;
+  logic slot_free;
+  logic [PAGE_W:0] page_sum;
+  logic [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
+  logic bready_q;
 
   // gap requests
-  logic                   [          LANES-1:0][GAP_WAIT_W-1:0] gap_wait_q;
-  logic                   [          LANES-1:0]                 gap_req_q;
-  logic                   [          LANES-1:0]                 gap_bank_q;
+  logic [LANES-1:0][GAP_WAIT_W-1:0] gap_wait_q;
+  logic [LANES-1:0] gap_req_q;
+  logic [LANES-1:0] gap_bank_q;
+  logic [LANES-1:0][1:0][GAP_FLIGHT_W-1:0] gap_flight_q;
 
   assign current_entry = flow_q[ENTRY_W-1:0];
   assign flow_next = flow_q + 1'b1;
@@ -500,7 +446,7 @@ module ery_export #(
       if (flush_push) begin
         flush_summing_q <= 1'b1;
       end
-      if (total_side.valid && total_side.flush) begin
+      if (total_valid && total_side.flush) begin
         flush_result_q <= 1'b1;
         flush_result_counts_q <= '{
             error: record_out.error,
@@ -541,7 +487,6 @@ module ery_export #(
     side_in  = '0;
     terms_in = '0;
     if (flush_push) begin
-      side_in.valid = 1'b1;
       side_in.flush = 1'b1;
       side_in.flow  = flush_flow_q;
       for (int unsigned source = 0; source < BANKS; source++) begin
@@ -553,7 +498,6 @@ module ery_export #(
         terms_in[BANKS+lane] = flush_term(flush_lane_counts_q[lane]);
       end
     end else if (record_push) begin
-      side_in.valid = 1'b1;
       side_in.flow  = entry_flow_q[head];
       side_in.index = reserve_q;
       side_in.phase = phase_q;
@@ -565,36 +509,27 @@ module ery_export #(
     end
   end
 
+  assign sum_valid_in = flush_push || record_push;
+
   // sum tree
-  // each level adds the low byte halves and the packets in one cycle and the high byte halves
-  // with the carry in the next, so no adder is wider than 35 bits
-  always_ff @(posedge clk) begin
-    for (int unsigned term = 0; term < TERMS; term++) begin
-      node_q[term] <= terms_in[term];
-    end
-    for (int unsigned node = TERMS; node < NODES; node++) begin
-      half_q[node-TERMS] <= sum_low(node_q[2*(node-TERMS)], node_q[2*(node-TERMS)+1]);
-      node_q[node] <= sum_high(half_q[node-TERMS]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_q <= '0;
-    end else begin
-      side_q[0] <= side_in;
-      for (int unsigned stage = 1; stage < SUM_CYCLES; stage++) begin
-        side_q[stage] <= side_q[stage-1];
-      end
-    end
-  end
-
-  assign total = node_q[NODES-1];
-  assign total_side = side_q[SUM_CYCLES-1];
+  ery_export_sum #(
+      .TERMS (TERMS),
+      .term_t(term_t),
+      .side_t(side_t)
+  ) u_sum (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(sum_valid_in),
+      .side_i (side_in),
+      .terms_i(terms_in),
+      .valid_o(total_valid),
+      .side_o (total_side),
+      .total_o(total)
+  );
 
   // saturation
   assign packets_saturate = (total.packets[PACKETS_W-1:32] != '0);
-  assign bytes_saturate = (total.bytes[BYTES_W-1:64] != '0);
+  assign bytes_saturate   = (total.bytes[BYTES_W-1:64] != '0);
 
   always_comb begin
     record_out.index = total_side.index;
@@ -637,7 +572,7 @@ module ery_export #(
   end
 
   // output queue
-  assign out_push = total_side.valid && !total_side.flush;
+  assign out_push = total_valid && !total_side.flush;
 
   ery_fifo #(
       .T    (record_t),
@@ -739,34 +674,60 @@ module ery_export #(
   assign idle = !pass_q && buffer_empty && (inflight_q == '0);
 
   // gap requests
-  // a lane asks admission for an empty slot of the bank it waits for once it has waited
-  // GAP_WAIT cycles, a waiting flush clear ahead of the sweep. the wait restarts at the grant,
-  // and GAP_WAIT is longer than the grant takes to reach the counters.
+  // a lane asks admission for an empty slot of the bank it waits for once it has waited GAP_WAIT
+  // cycles, a waiting flush clear ahead of the sweep. while that gap is on its way, it asks at
+  // once for one in the other bank, which the sweep needs next, so under saturated hits the sweep
+  // moves at the rate that admission grants gaps. a bank is not asked for again until its last
+  // grant has had time to reach the counters.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_gap
-    logic waiting;
-    logic served;
-    logic wanted_bank;
+    logic       waiting;
+    logic       served;
+    logic       current_bank;
+    logic [1:0] in_flight;
+    logic       want;
+    logic       want_bank;
+    logic       ahead;
 
     assign waiting = flush_gap_req[lane] || (sweep_req_valid[lane] && !sweep_req_ready[lane]);
     assign served = sweep_req_valid[lane] && sweep_req_ready[lane] && !flush_gap_req[lane];
-    assign wanted_bank = flush_gap_req[lane] ? flush_gap_bank[lane] : sweep_req[lane].bank;
+    assign current_bank = flush_gap_req[lane] ? flush_gap_bank[lane] : sweep_req[lane].bank;
+    assign in_flight = {gap_flight_q[lane][1] != '0, gap_flight_q[lane][0] != '0};
+
+    always_comb begin
+      want = gap_wait_q[lane] == GAP_WAIT_W'(GAP_WAIT);
+      want_bank = current_bank;
+      ahead = 1'b0;
+      if (in_flight[current_bank]) begin
+        ahead = !flush_gap_req[lane] && !in_flight[!current_bank];
+        want = ahead;
+        want_bank = !current_bank;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        gap_wait_q[lane] <= '0;
-        gap_req_q[lane]  <= 1'b0;
-        gap_bank_q[lane] <= 1'b0;
+        gap_wait_q[lane]   <= '0;
+        gap_req_q[lane]    <= 1'b0;
+        gap_bank_q[lane]   <= 1'b0;
+        gap_flight_q[lane] <= '0;
       end else begin
-        if (gap_grant[lane] || !waiting || served) begin
+        if (!waiting || served) begin
           gap_wait_q[lane] <= '0;
         end else if (gap_wait_q[lane] != GAP_WAIT_W'(GAP_WAIT)) begin
           gap_wait_q[lane] <= gap_wait_q[lane] + 1'b1;
         end
         if (gap_grant[lane]) begin
           gap_req_q[lane] <= 1'b0;
-        end else if (!gap_req_q[lane] && waiting && gap_wait_q[lane] == GAP_WAIT_W'(GAP_WAIT)) begin
+        end else if (!gap_req_q[lane] && waiting && want) begin
           gap_req_q[lane]  <= 1'b1;
-          gap_bank_q[lane] <= wanted_bank;
+          gap_bank_q[lane] <= want_bank;
+        end
+        for (int unsigned bank = 0; bank < 2; bank++) begin
+          if (gap_grant[lane] && gap_bank_q[lane] == 1'(bank)) begin
+            gap_flight_q[lane][bank] <= GAP_FLIGHT_W'(GAP_FLIGHT);
+          end else if (gap_flight_q[lane][bank] != '0) begin
+            gap_flight_q[lane][bank] <= gap_flight_q[lane][bank] - 1'b1;
+          end
         end
       end
     end

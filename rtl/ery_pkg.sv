@@ -623,6 +623,18 @@ package ery_pkg;
     logic [63:0] bytes;
   } flush_counts_t;
 
+  // one term of the export unit's sum, wide enough that eight bank counts never carry out
+  localparam int unsigned EXPORT_PACKETS_W = 35;
+  localparam int unsigned EXPORT_BYTES_W = 67;
+
+  typedef struct packed {
+    logic                        has;
+    logic [31:0]                 stamp;
+    logic                        error;
+    logic [EXPORT_PACKETS_W-1:0] packets;
+    logic [EXPORT_BYTES_W-1:0]   bytes;
+  } export_term_t;
+
   // statistics operation of one slot, from the merger
   typedef struct packed {
     logic              valid;

@@ -80,7 +80,7 @@ class ExportBench:
         self.gap_req = 0
         self.gap_bank = 0
         self.gap = [None, None]
-        self.gap_slot = [None, None]
+        self.gap_slots = [set(), set()]
         self.errors = 0
 
     # helpers
@@ -225,7 +225,7 @@ class ExportBench:
                 self.gap[lane] = self.cycle + delay
             if self.gap[lane] is not None and self.gap[lane] == self.cycle:
                 grant |= 1 << lane
-                self.gap_slot[lane] = self.cycle + STATS_DELAY[self.size]
+                self.gap_slots[lane].add(self.cycle + STATS_DELAY[self.size])
                 self.gap[lane] = None
         dut.gap_grant.value = grant
 
@@ -236,9 +236,9 @@ class ExportBench:
         flush_valid = 0
         flush_data = 0
         for lane in range(2):
-            idle = self.random.random() >= self.hit_rate or self.gap_slot[lane] == self.cycle
-            if self.gap_slot[lane] == self.cycle:
-                self.gap_slot[lane] = None
+            gap = self.cycle in self.gap_slots[lane]
+            self.gap_slots[lane].discard(self.cycle)
+            idle = self.random.random() >= self.hit_rate or gap
             flush = self.flush
             arriving = flush is not None and not flush["done"] and flush["arrival"][lane] == self.cycle
             if arriving:
@@ -453,8 +453,35 @@ async def saturated_lanes_use_gaps(dut):
     """Hits in every read phase of both lanes: the sweep advances only through granted gaps."""
     tb = await bench(dut, 15)
     tb.hit_rate = 1.0
-    await tb.run(6000)
+    flows = 0
+    for _ in range(6000):
+        await tb.step()
+        flows += sum(1 for lane, bank, _ in tb.accepts if lane == 0 and bank == 1)
+    dut._log.info(f"{flows} flows swept in 6000 cycles of saturated hits")
     if tb.records == 0:
         raise CheckError("no record written while the lanes were saturated")
     await tb.drain()
     tb.check_totals()
+
+
+@cocotb.test()
+async def sweep_pace_on_idle_lanes(dut):
+    """With no hits every read phase is free, so the sweep starts a flow every other cycle."""
+    tb = await bench(dut, 17)
+    tb.hit_rate = 0.0
+    dut.sweep_period.value = 1
+    first = None
+    flows = 0
+    for _ in range(4 * tb.flows):
+        await tb.step()
+        for lane, bank, flow in tb.accepts:
+            if lane == 0 and bank == 1:
+                flows += 1
+                if first is None:
+                    first = tb.cycle
+        if flows == tb.flows:
+            break
+    cycles = tb.cycle - first
+    dut._log.info(f"{flows} flows swept in {cycles} cycles")
+    if cycles > 5 * tb.flows // 2:
+        raise CheckError(f"{flows} flows took {cycles} cycles, more than 2.5 cycles a flow")
