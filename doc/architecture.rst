@@ -205,6 +205,41 @@ the clear has priority over the sweep in it.
 After reset the unit writes the all-zero codeword into both banks, one flow per cycle, and then sets its
 ``init_done``, which admission waits for.
 
+Statistics export
+-----------------
+
+One export unit (``ery_export``) serves both lanes. The sweep asks each lane's statistics unit for the
+even bank of a flow and then the odd one, and moves on to the next flow once all four banks have taken
+the request, so the two lanes read in parallel and a new flow can start every other cycle. The answers
+come back a fixed six cycles after each request and are gathered in four entries indexed by the low bits
+of the flow. Every bank answers in request order, so the entries complete in flow order and leave from
+the head. An entry whose four deltas are all zero leaves without a record.
+
+An entry that needs a record takes the next export ring index as it leaves, and only while the ring has
+room for it beside every record already issued. It then passes a sum tree (``ery_export_sum``) of three
+levels that adds the four deltas in seven cycles. Each level adds the packets and the low halves of the
+bytes in one cycle and the high halves with the carry in the next, so no adder is wider than 35 bits.
+The last stage saturates the sums and forms the record, which waits in an eight-entry queue for the
+write channel. A credit count keeps the queue from overflowing, so the tree never stalls.
+
+A flush opens in the cycle it reaches either lane's statistics unit. The unit takes over the gathering
+entry of the flow, if there is one, together with the answers still due to it, and the sweep withdraws a
+request for the flow and skips it until the flush completes. The flush enters the same sum tree with the
+two lanes' flush counts and the deltas it took over. Its result waits until every record issued before
+the flush opened has been answered, which is counted and not searched, and then goes to the completion
+writer.
+
+A lane whose request has waited 16 cycles for a free read phase, for the sweep or for a flush's second
+clear, asks admission for a gap in that bank. While that gap is on its way the lane asks at once for a
+gap in the other bank, which the sweep needs next, so under saturated hits the sweep moves at the rate
+at which admission grants gaps, about 32 cycles a flow at N = 8 and M = 2. A bank is not asked for again
+until its last grant has had the statistics delay to reach it.
+
+The completion writer, read-back (not built) and the export unit share the AXI4 write channel through a
+round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data
+beat, the address and data are registered on the way out, and responses return to their client by ID
+with ``bready`` held high, because every client reserves room for its responses before it issues.
+
 Command processor
 -----------------
 

@@ -1097,10 +1097,18 @@ A sweep or flush clear returns the row and leaves it zero.
    * - [128]
      - error, set when the row was uncorrectable or a counter saturated since the last clear
 
-The export sweep visits the flows in ascending order, reads and clears the flow's counters in both lanes,
-and writes a record when the summed packet delta is nonzero or the flow has an error. A pass starts at
-most once every ``SWEEP_PERIOD`` cycles, and a value of zero stops the sweep. When the export ring is
-full the sweep waits and the counters keep counting.
+The export sweep visits the flows in ascending order from flow 0, reads and clears the flow's counters
+in all four banks of the two lanes, and writes a record when the summed packet delta is nonzero or the
+flow has an error. A pass starts when ``CTRL.enable`` and ``STATUS.init_done`` are set, ``SWEEP_PERIOD``
+is nonzero, the previous pass has ended and at least ``SWEEP_PERIOD`` cycles have passed since the
+previous pass started. Clearing ``CTRL.enable`` lets the running pass finish. Writing zero to
+``SWEEP_PERIOD`` ends the running pass after the flow being read, and the next pass starts again at flow
+0. When the export ring is full the sweep waits and the counters keep counting.
+
+The sums of a record stop at the largest value of their field (packets 32 bits, bytes 64 bits) and then
+set the error, as a flush sum does. The last-hit time of a record is the latest among the banks that
+counted a packet. Two times are compared on their difference, so the choice is right while the banks'
+times lie within 2^31 timestamp ticks of one another.
 
 .. list-table:: Export record (32 bytes)
    :header-rows: 1
@@ -1134,8 +1142,9 @@ full the sweep waits and the counters keep counting.
      - zero
 
 A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
-``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response. The ring is full when
-(``EXP_TAIL`` + 1) mod size equals ``EXP_HEAD``.
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response, and IRQ_STATUS bit 3 is set
+then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
+records issued and not yet answered, so a record never overwrites an entry the host has not consumed.
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
 increment with a sticky poison bit and logs the event, and the flow's next record or flush completion
@@ -1462,6 +1471,8 @@ doorbell, rings nothing.
 Where two reset values are given, the first is for the full size and the second for the reduced size.
 Writes to a ring's base or size registers are ignored while ``CTRL.enable`` is set or
 ``STATUS.cmd_idle`` is clear, because fetched commands and pending completions still use the old ring.
+The export ring's base and size registers are also ignored while a sweep pass runs or a record write
+awaits its response.
 Writes of an out-of-range size are ignored, and so is a size whose ring would not hold that ring's
 present producer or consumer index. A doorbell (``CMD_TAIL``, ``CPL_HEAD``, ``EXP_HEAD``) whose value is not below the
 ring size is ignored. The ring indices are cleared only by reset, so the rings are normally set up once,
@@ -1503,6 +1514,10 @@ records and completions as single beats. Each function uses its own ID, so respo
 return in order and no order holds between functions. ``rready`` and ``bready`` are high in every cycle
 from the one after the internal reset is released, because the block reserves room for every response
 when it issues the request.
+
+The write channel carries one burst at a time. A burst's address and all of its data beats leave before
+the next burst's address, and completions, read-back data and export records take turns in round-robin
+order when more than one is waiting.
 
 Ordering
 --------
@@ -1584,11 +1599,14 @@ Flush in a lane
    next use of the index.
 
 Export against flush
-   While a flush of a flow is open, the sweep skips that flow. Deltas the sweep already holds for it,
-   including those of a record it is still gathering from the flow's banks, are added to the flush and
-   their record is cancelled, and the sweep reads none of the flow's remaining banks in that pass. A
-   record whose write was already issued delays the flush completion until its response. No export
-   record with counts from before a flush is written after that flush's completion.
+   While a flush of a flow is open, the sweep skips that flow. For the sweep the flush opens in the
+   cycle in which it reaches the counters of either lane, so a record of the flow can still be written
+   after the FLUSH command was fetched. Deltas the sweep already holds for it, including those of a
+   record it is still gathering from the flow's banks, are added to the flush and their record is
+   cancelled, and the sweep reads none of the flow's remaining banks in that pass. A record counts as
+   issued once it has taken its ring index, a few cycles before its write starts. The flush completion
+   waits for the responses of every record issued before the flush opened, whatever their flow. No
+   export record with counts from before a flush is written after that flush's completion.
 
 Completions
    Completions are written in ring order, always. A fence, read or flush holds back the completions
@@ -1834,19 +1852,13 @@ flight, the younger first.
 Features absent from this build
 -------------------------------
 
-The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, batches, NOP,
-initialization, SECDED on every row written and the lookup-path check. It answers in place of the rest
-as follows.
+The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, flow
+flushes, batches, NOP, initialization, SECDED on every row written, the lookup-path check, scrubbing, the
+error log, the flow counters and the export sweep. It answers in place of the rest as follows.
 
-* OVF_WR, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered with
-  NOT_SUPPORTED, with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and
-  it fails a batch as any other status does. Every ring entry is a command of its own, so an overflow
-  write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR gives
-  BAD_OPCODE.
+* OVF_WR and READ, and an OVF_MASK that directly follows an OVF_WR, are answered with NOT_SUPPORTED,
+  with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and it fails a batch
+  as any other status does. Every ring entry is a command of its own, so an overflow write's two entries
+  give two completions, and an OVF_MASK that does not follow an OVF_WR gives BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
-* The flow counters and the export sweep are absent. EXP_BASE_LO to EXP_TAIL read as zero and ignore
-  writes. SWEEP_PERIOD and TS_PRESCALE hold what is written and have no effect. IRQ_STATUS bit 3 is
-  never set.
 * The scrubber reads and corrects every tree table but not the overflow table, which is absent.
-* Initialization covers only the trees, so ``init_done`` is set 1,280 cycles (full size) or 1,024
-  cycles (reduced size) after the internal reset is released.

@@ -357,9 +357,6 @@ module ery_cmd_parse #(
         || (opcode == ery_pkg::OP_OVF_MASK && !prev_ovf_wr_q);
     checks.not_supported = !(is_nop || is_write || is_map || is_fence || is_flush);
 
-    // flush stays unsupported until the flow counters can answer it
-    checks.not_supported |= is_flush;
-
     unique case (1'b1)
       is_node:  checks.reserved = |(s1_cmd_q & NODE_RESERVED);
       is_slot:  checks.reserved = |(s1_cmd_q & SLOT_RESERVED);
