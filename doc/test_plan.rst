@@ -4,8 +4,9 @@ Test plan
 The block is verified in simulation at two levels with cocotb and pyuvm. The top-level testbench drives
 ``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
 register master, and a host memory that holds the rings, answers the command fetches after a set
-latency and checks every AXI4 burst. Unit testbenches drive the command parser and the leaf stage
-directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
+latency and checks every AXI4 burst. The host driver writes commands while the ring has room, reads
+``CMD_HEAD`` when the ring is full and reuses only the entries it has passed. Unit testbenches drive the
+command parser, the leaf stage and the RAM wrappers directly. Expected values come from the transaction-level reference model in ``dv/model``, which is
 written from the interface specification. The tree builder in ``dv/builder``
 turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule
 sets and keys inside, beside and outside their rules.
@@ -104,7 +105,7 @@ flush completions of each use of a flow must add up to its hits. A record counts
 it reached host memory, or towards the next use when it arrived up to 64 cycles before the flush
 completion, which may be written a few cycles after the flush is done.
 
-The unit testbench of the parser plays the token FIFO and the completion writer. The unit testbench of
+The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The unit testbench of
 the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
 
 .. list-table::
@@ -235,8 +236,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - reset in mid-traffic with keys in flight in both lanes, a register access, doorbell and a key
        on each key input in the first cycle after the release, no key of either lane or fetch before
        ``init_done``, registers back at their reset values
-     - 400 writes submitted and keys in every cycle of both lanes, reset for 12 cycles, STATUS polled
-       after the release
+     - 400 writes and a FENCE submitted, keys in every cycle of both lanes and lane 1's output stalled,
+       reset for 12 cycles with the fence open, STATUS polled after the release, then the ten-rule
+       example, and a NOP and a FENCE once ``init_done`` is read
      - register map of the model, model
    * - ``top``
      - ``SaturatedUpdatesTest``
@@ -269,19 +271,22 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``top``
      - ``StampWrapTest``
      - stamps past 65,536, LANE_TOKENS of both lanes rising by exactly the tokens issued while both
-       outputs are stalled, keys held in flight through the stall
+       outputs are stalled, keys held in flight through the stall, LIVE_MASK0 and LIVE_MASK1 after the
+       swap
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
    * - ``update``, ``top_full``
      - ``BatchTooLongTest``
-     - OK for a batch of exactly the largest size and for one closed by a NOP, BATCH_TOO_LONG for the
-       token past it (a write or a closing FENCE) and BATCH_ABORTED for the rest, no token of a refused
-       batch in either lane, commands behind a waiting fence fetched but not completed, and the fence
-       completion only after the stall
+     - OK for a batch of exactly the largest size, for one closed by a NOP and for one-token batches
+       closed by a NOP or a FENCE, BATCH_TOO_LONG for the token past it (a write or a closing FENCE) and
+       BATCH_ABORTED for the rest, no token of a refused batch in either lane, the commands taken from an
+       open fence on stopping at the completion buffer size (``CMD_HEAD``), and the fence completion
+       only after the stall
      - flow rewrites of exact-port rules on leaf row 0 of every live tree, keys on those ports in every
-       cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 300
-       cycles
+       cycle of both lanes, then the refused batch again behind a FENCE while both outputs stall for 600
+       cycles, with NOPs behind it so that the commands from the FENCE on are 8 more than the
+       completion buffer holds
      - model at each key's stamp, LANE_TOKENS of both lanes
    * - ``update``
      - ``LargestBatchesTest``
@@ -296,7 +301,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        unchecked, no token in either lane, CMD_ERRORS
      - six failing batches (BAD_ROW last, BAD_PREFIX then BAD_TREE in the middle, chained NOP, MAP_WR
        with a bit at ``trees``, chained FENCE, a largest batch and a BAD_ROW), each behind three single
-       writes and ahead of a good batch, lane 0 stalled for 200 cycles once
+       writes and ahead of a good batch, lane 0 stalled for 200 cycles once, then the longest failing
+       batch while lane 1 lags a full token FIFO behind lane 0, and a batch cut by a failed fetch, whose
+       later chained commands commit as a batch of their own
      - model
    * - ``update``
      - ``LeafSplitTest``
@@ -308,26 +315,37 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``update``
      - ``FenceStallTest``
      - fence completion written only after the stall, hits on the deleted flow held in every stalled
-       output from ahead of the fence, a second FENCE completing after the first
+       output from ahead of the fence, a second FENCE completing after the first, no token of the batch
+       that the second FENCE closes entering lane 1 before the first fence is released in lane 0
      - delete and FENCE with both outputs stalled for 300 cycles, then lane 0 only, lane 1 only, then
-       lane 0 with a write and a second FENCE behind the first, the flow index reused after each
-       completion
+       lane 0 with a batch of three writes closed by a second FENCE behind the first, the flow index
+       reused after each completion
      - model, fence rules
    * - ``update``
      - ``MoveDoubleHitTest``
      - one flow index at every stamp of a move between live trees, conflict while a second index sits
-       in the old slot or a third tree, a copy in the spare ignored, no stamp inside the move back done
-       as one batch, keys at the end of every step in both lanes
+       in the old slot or a third tree, a copy in the spare ignored, conflict from the exact stamp of the
+       tree-map write that makes the spare live and none after the one that takes it out again,
+       LIVE_MASK0 and LIVE_MASK1 after each, no stamp inside the move back done as one batch, keys at the
+       end of every step in both lanes
      - an exact-port rule moved in single tokens 200 cycles apart, keys on its port in every cycle of
        both lanes, each output stalled for 100 cycles once
      - model, and the answer of each step by stamp
    * - ``update``
      - ``RebuildSwapTest``
      - LIVE_MASK0 and LIVE_MASK1 after each swap, keys of the rebuilt tree's rules hitting their flow
-       before and after the swap in both lanes
+       before and after the swap in both lanes, no stamp inside the batched swap
      - an 80-rule ACL set, the fullest live tree rebuilt into the spare under keys in every cycle of both
-       lanes and swapped by MAP_WR, twice, the second time into the tree the first swap freed
+       lanes and swapped by MAP_WR, twice, the second time into the tree the first swap freed and as one
+       batch with the 15 writes before it
      - model, the builder's live mask
+   * - ``update``
+     - ``FenceAlignmentTest``
+     - every fence completing only after the results ahead of it, with one key per lane placed so that
+       the fence leaves the lane around that key's result handshake and no key is behind it, at least 8
+       keys per lane ahead of their fence, the closest completion written within 8 cycles of the result
+     - 64 FENCEs, one key per lane 16 to 79 cycles after each, outputs ready in 70 % of cycles
+     - fence rules, model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -699,16 +717,16 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - review row 1
      - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
        saturated. Every key of both lanes is answered as the model answers at its stamp.
-     - overflow table, lane 1, batches
+     - overflow table
    * - ``CommandRateTest``
      - review row 10
      - write rate at 256 cycles of host read latency with bursty keys on both lanes, and with overflow
        writes only, at least one write every 5.75 cycles
-     - lane 1, overflow table
+     - overflow table
    * - ``OverflowBatchTest``
      - review row 13
      - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
-     - overflow table, batches
+     - overflow table
    * - ``OverflowEccTest``
      - review row 14
      - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
@@ -719,7 +737,7 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
      - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
-     - fence, flush
+     - flush
    * - ``FlushPartialSweepTest``
      - found with the statistics model
      - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
@@ -772,9 +790,13 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
    * - ``ext.sweep.hits_in_both_lanes``
      - true when both lanes accepted a key of the flow in seven cycles in eight before its record, false
      - the record of ``SweepHitTest``
+   * - ``top.fence.outputs``
+     - stalled when an output of either lane was stalled between the fence's submission and its
+       completion write, free otherwise
+     - every fence completion
 
-The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists
-each of them with the reason.
+The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no
+bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
 
 Mutation testing
 ----------------
@@ -791,5 +813,5 @@ Models and proofs
 
 The Murphi models of the token protocol and the statistics pipeline, and what they leave out, are
 described in the interface specification under Protocol models. ``make model`` runs them. Formal proofs
-of batch atomicity at two trees and depth three and of the counter invariant are planned and wait for
-batches and the flow counters.
+of batch atomicity at two trees and depth three and of the counter invariant are planned. Batches are in
+this build, and the counter proof waits for the flow counters.

@@ -945,11 +945,17 @@ class MidTrafficResetTest(EryTest):
         for source in env.sources:
             source.make_key = RuleKeys(rules, hit_ratio=0.8)
             source.saturate = True
+        # a fence behind the first writes waits on lane 1's stalled output when the reset comes
         spare = env.cfg.spare
-        env.submit([slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
-                    for row in range(400)])
+        writes = [slot_write(spare, row % env.cfg.leaf_rows, row % 8, Rule(row, Key(), Lengths()))
+                  for row in range(400)]
+        env.submit(writes[:40] + [fence()] + writes[40:])
+        stall = ReadyPattern(env.seed)
+        stall.stall(bench.cycle + 50, 500)
+        env.monitors[1].pattern = stall
         await bench.wait(300)
         env.bench.check(env.ring.outstanding > 0, "commands had all completed before the reset")
+        env.bench.check(not env.fences.positions, "the fence completed before the reset")
         for board in env.scoreboards:
             env.bench.check(board.outstanding > 0, f"lane {board.lane} had no key in flight at the reset")
         env.analysis.write(("reset", "traffic"))
@@ -980,7 +986,7 @@ class MidTrafficResetTest(EryTest):
             env.bench.check(bench.cycle - release < env.cfg.init_rows + 256, "init_done never set")
         init_seen = bench.cycle
         after_init = env.regs.post(RegAccess(False, regmap.ID))
-        env.submit([nop()])
+        env.submit([nop(), fence()])
         await after_init.done.wait()
         identity = regmap.reset_values(env.cfg)[regmap.ID]
         env.bench.check(after_init.data == identity, f"ID read {after_init.data:#x} after init")
@@ -1006,6 +1012,9 @@ class MidTrafficResetTest(EryTest):
         await env.drain()
         got = await env.regs.read(regmap.TOKEN_SHARE)
         env.bench.check(got == 8, f"TOKEN_SHARE {got} after reset")
+        env.bench.check(env.fences.positions == [len(result.commands)],
+                        f"fences completed since the reset at tokens {env.fences.positions}, "
+                        f"expected one at token {len(result.commands)}")
         await env.check_final_stamp()
 
 
@@ -1419,6 +1428,8 @@ class StampWrapTest(EryTest):
         bench.check(all(count == self.tokens for count in during) and total - start == self.tokens,
                     f"LANE_TOKENS rose by {during} during the stall, {self.tokens} tree-map writes were issued")
         bench.check(all(stuck), f"keys held in the lanes during the stall {stuck}")
+        masks = [await env.regs.read(regmap.LIVE_MASK0), await env.regs.read(regmap.LIVE_MASK1)]
+        bench.check(masks == [swapped, swapped], f"LIVE_MASK0 and LIVE_MASK1 read {masks}, expected {swapped:#x}")
 
         for gate in gates:
             gate.closed = False
