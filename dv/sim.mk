@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export err_log admit
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export axi_wr_arb err_log admit
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -50,6 +50,11 @@ export_MODULE := dv.unit.test_export
 export_TOPLEVEL := ery_export_tb
 export_PARAMS := SIZE=1
 export_SOURCES := dv/unit/ery_export_tb.sv
+
+axi_wr_arb_MODULE := dv.unit.test_axi_wr_arb
+axi_wr_arb_TOPLEVEL := ery_axi_wr_arb_tb
+axi_wr_arb_PARAMS := SIZE=1
+axi_wr_arb_SOURCES := dv/unit/ery_axi_wr_arb_tb.sv
 
 ram_MODULE := dv.unit.test_ram
 ram_TOPLEVEL := ery_ram_tb

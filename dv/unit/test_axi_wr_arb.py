@@ -1,0 +1,185 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from dv.unit.common import CheckError, read, reset, start_clock
+
+CLIENTS = 3
+IDS = [1, 2, 3]
+
+
+def beat_word(client, burst, beat):
+    return (client << 24) | ((burst & 0xFFFF) << 8) | beat
+
+
+class Client:
+    """One write client with its own queue of bursts, whose address and data go out independently."""
+
+    def __init__(self, index, rng, bursts, max_len):
+        self.index = index
+        self.rng = rng
+        self.bursts = deque(
+            (burst, 0x1000 * (index + 1) + 64 * burst, rng.randint(0, max_len)) for burst in range(bursts)
+        )
+        self.aw_queue = deque(self.bursts)
+        self.w_queue = deque((burst, beat, beat == length) for burst, _, length in self.bursts
+                             for beat in range(length + 1))
+        self.aw_shown = False
+        self.w_shown = False
+        self.responses = 0
+        self.eagerness = 0.6
+
+    def drive(self):
+        # a shown address or beat stays until it is taken
+        if not self.aw_shown and self.aw_queue and self.rng.random() < self.eagerness:
+            self.aw_shown = True
+        if not self.w_shown and self.w_queue and self.rng.random() < self.eagerness:
+            self.w_shown = True
+
+
+class ArbiterBench:
+    def __init__(self, dut, seed, bursts=60, max_len=3):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.clients = [Client(index, self.rng, bursts, max_len) for index in range(CLIENTS)]
+        self.aw_order = deque()
+        self.w_seen = []
+        self.current = None
+        self.b_pending = deque()
+        self.total = sum(len(client.bursts) for client in self.clients)
+        self.finished = 0
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        for name in ("client_awvalid", "client_awaddr", "client_awlen", "client_wvalid", "client_wdata",
+                     "client_wlast", "awready", "wready", "bid", "bvalid"):
+            getattr(dut, name).value = 0
+        dut.client_bready.value = 0b111
+        await start_clock(dut)
+        await reset(dut)
+
+    def drive(self):
+        dut = self.dut
+        awvalid = wvalid = wlast = 0
+        awaddr = awlen = wdata = 0
+        for client in self.clients:
+            client.drive()
+            index = client.index
+            if client.aw_shown:
+                burst, address, length = client.aw_queue[0]
+                awvalid |= 1 << index
+                awaddr |= address << (64 * index)
+                awlen |= length << (8 * index)
+            if client.w_shown:
+                burst, beat, last = client.w_queue[0]
+                wvalid |= 1 << index
+                wdata |= beat_word(index, burst, beat) << (32 * index)
+                wlast |= int(last) << index
+        dut.client_awvalid.value = awvalid
+        dut.client_awaddr.value = awaddr
+        dut.client_awlen.value = awlen
+        dut.client_wvalid.value = wvalid
+        dut.client_wdata.value = wdata
+        dut.client_wlast.value = wlast
+        dut.awready.value = int(self.rng.random() < 0.6)
+        dut.wready.value = int(self.rng.random() < 0.6)
+        if self.b_pending and self.rng.random() < 0.5:
+            dut.bvalid.value = 1
+            dut.bid.value = self.b_pending[0]
+        else:
+            dut.bvalid.value = 0
+
+    def sample(self):
+        dut = self.dut
+        awready = read(dut.client_awready)
+        wready = read(dut.client_wready)
+        for client in self.clients:
+            index = client.index
+            if (awready >> index) & 1:
+                if not client.aw_shown:
+                    raise CheckError(f"client {index} got awready without awvalid")
+                client.aw_queue.popleft()
+                client.aw_shown = False
+            if (wready >> index) & 1:
+                if not client.w_shown:
+                    raise CheckError(f"client {index} got wready without wvalid")
+                client.w_queue.popleft()
+                client.w_shown = False
+        if read(dut.awvalid) and read(dut.awready):
+            identity = read(dut.awid)
+            client = IDS.index(identity)
+            address = read(dut.awaddr)
+            burst = (address - 0x1000 * (client + 1)) // 64
+            _, expected, length = self.clients[client].bursts[burst]
+            if address != expected or read(dut.awlen) != length:
+                raise CheckError(f"address {address:#x} length {read(dut.awlen)} of client {client}")
+            self.aw_order.append((client, burst, length))
+            self.b_pending.append(identity)
+        if read(dut.wvalid) and read(dut.wready):
+            self.w_seen.append((read(dut.wdata), read(dut.wlast)))
+        if read(dut.bvalid):
+            if not read(dut.bready):
+                raise CheckError("bready low")
+            identity = self.b_pending.popleft()
+            routed = read(dut.client_bvalid)
+            if routed != 1 << IDS.index(identity) or read(dut.client_bid) != identity:
+                raise CheckError(f"response of ID {identity} routed to clients {routed:03b}")
+            self.clients[IDS.index(identity)].responses += 1
+
+    def check_order(self):
+        # the data beats on the channel must be the bursts' beats in the order of the addresses,
+        # each burst whole and with wlast on its last beat alone
+        expected = [(beat_word(client, burst, beat), int(beat == length))
+                    for client, burst, length in self.aw_order for beat in range(length + 1)]
+        seen = self.w_seen[:len(expected)]
+        if seen != expected[:len(seen)]:
+            for position, (got, want) in enumerate(zip(seen, expected)):
+                if got != want:
+                    raise CheckError(f"beat {position}: {got[0]:#x} last {got[1]}, expected {want[0]:#x} "
+                                     f"last {want[1]}")
+
+    async def run(self, limit=20000):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            self.sample()
+            self.check_order()
+            done = all(not client.aw_queue and not client.w_queue for client in self.clients)
+            if done and len(self.aw_order) == self.total and not self.b_pending:
+                return
+        raise CheckError("the bursts did not all leave")
+
+
+@cocotb.test()
+async def bursts_leave_whole_in_address_order(dut):
+    """Three clients with bursts of one to four beats and random ready: every burst leaves whole, the
+    data follows the addresses, and every response returns to its client."""
+    bench = ArbiterBench(dut, 21)
+    await bench.start()
+    await bench.run()
+    bench.check_order()
+    if len(bench.w_seen) != sum(length + 1 for _, _, length in bench.aw_order):
+        raise CheckError("beats without an address or addresses without their beats")
+    for client in bench.clients:
+        if client.responses != len(client.bursts):
+            raise CheckError(f"client {client.index}: {client.responses} responses for {len(client.bursts)}")
+
+
+@cocotb.test()
+async def single_beats_take_turns(dut):
+    """Single-beat bursts offered by every client in every cycle: the channel serves them in turn."""
+    bench = ArbiterBench(dut, 22, bursts=40, max_len=0)
+    for client in bench.clients:
+        client.eagerness = 1.0
+    await bench.start()
+    await bench.run()
+    owners = [client for client, _, _ in bench.aw_order]
+    for position in range(0, 3 * 39, 3):
+        if sorted(owners[position:position + 3]) != [0, 1, 2]:
+            raise CheckError(f"bursts {position} to {position + 2} went to clients "
+                             f"{owners[position:position + 3]}, not one each")
