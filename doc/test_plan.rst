@@ -91,6 +91,14 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_admit_tb``
      - reduced
      - ``dv/unit/test_admit.py``
+   * - ``export``
+     - ``ery_export_tb``
+     - reduced
+     - ``dv/unit/test_export.py``
+   * - ``axi_wr_arb``
+     - ``ery_axi_wr_arb_tb``
+     - none
+     - ``dv/unit/test_axi_wr_arb.py``
 
 Existing tests
 --------------
@@ -104,6 +112,16 @@ with a wrong phase or into a full ring. Each test then flushes every flow it hit
 flush completions of each use of a flow must add up to its hits. A record counts towards the use in which
 it reached host memory, or towards the next use when it arrived up to 64 cycles before the flush
 completion, which may be written a few cycles after the flush is done.
+
+The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
+phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
+checks every record's address, phase, format and sums, and that each hit ends in exactly one record or
+flush completion or is still in a bank. Its tests cover random traffic, a full ring, flushes timed
+against the sweep's read of their flow, a flush of a record held on a full ring, saturated lanes that
+progress only through gaps, and the pass time with free banks (at most 2.5 cycles a flow). The unit
+testbench of the write arbiter offers bursts of one to four beats from three clients with random ready
+and checks that every burst leaves whole, the data follows the addresses, responses return by ID, and
+clients that always wait take turns.
 
 The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The unit testbench of
 the leaf stage drives one slot per cycle and checks each key's tree result four cycles later.
