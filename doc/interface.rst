@@ -453,8 +453,8 @@ slot, and a scrub write is overdue at once. Every statistics gap request is serv
 are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B slots in any window
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
 token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
-seven keys in eight over a long run, and a statistics bank of either parity receives a gap within 2·M
-ticks.
+seven keys in eight over a long run. A statistics request is granted within 4·M ticks, because it
+waits at most for one opportunity of the other parity and one that it yields to an overdue scrub.
 
 Lookup
 ------
