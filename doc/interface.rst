@@ -454,7 +454,7 @@ are offered in every cycle, tokens and maintenance together take at most ⌈W/N�
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
 token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
 seven keys in eight over a long run. A statistics request is granted within 4·M ticks, because it
-waits at most for one opportunity of the other parity and one that it yields to an overdue scrub.
+can see two opportunities of the other parity go by and yield one of its own to an overdue scrub.
 
 Lookup
 ------
