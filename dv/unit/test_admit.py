@@ -25,6 +25,8 @@ class AdmitBench:
         self.scrub_write = 0
         self.gap_bank = 0
         self.gap_switch = None
+        self.gap_since = 0
+        self.gap_wait_max = 0
         self.counts = {}
         self.cycle = 0
 
@@ -62,6 +64,7 @@ class AdmitBench:
             if self.gap_switch is not None and self.cycle >= self.gap_switch:
                 self.gap_bank ^= 1
                 self.gap_switch = None
+                self.gap_since = self.cycle
             dut.key_valid.value = int(self.rng.random() < self.key_rate)
             dut.tok_valid.value = int(self.tokens)
             dut.tok_tag.value = self.cycle & 0xFF
@@ -104,6 +107,7 @@ class AdmitBench:
                                  f"{read(dut.phase_o)} for bank {self.gap_bank}")
             self.count(f"gaps{self.gap_bank}")
             self.gap_switch = self.cycle + 1
+            self.gap_wait_max = max(self.gap_wait_max, self.cycle - self.gap_since)
 
     async def measure(self, cycles):
         before = dict(self.counts)
@@ -131,6 +135,12 @@ async def saturated_keys_tokens_and_maintenance(dut):
             raise CheckError(f"M={maint_share}: {maintenance} maintenance slots in {ticks:.0f} ticks")
         if min(got.get("gaps0", 0), got.get("gaps1", 0), got.get("scrub_slots", 0)) < maintenance / 8:
             raise CheckError(f"M={maint_share}: one maintenance kind starves: {got}")
+        # a gap request waits at most 4·M ticks, a tick is at most N + 1 cycles apart, and the slot
+        # lands a few cycles after its opportunity
+        bound = 4 * maint_share * 9 + 8
+        dut._log.info("M=%d: longest gap wait %d cycles, bound %d", maint_share, bench.gap_wait_max, bound)
+        if bench.gap_wait_max > bound:
+            raise CheckError(f"M={maint_share}: a gap request waited {bench.gap_wait_max} cycles")
 
 
 @cocotb.test()
