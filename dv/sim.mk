@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export axi_wr_arb err_log admit
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export axi_wr_arb err_log admit scrub
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -69,6 +69,11 @@ admit_MODULE := dv.unit.test_admit
 admit_TOPLEVEL := ery_admit_tb
 admit_PARAMS := SIZE=1
 admit_SOURCES := dv/unit/ery_admit_tb.sv
+
+scrub_MODULE := dv.unit.test_scrub
+scrub_TOPLEVEL := ery_scrub_lane_tb
+scrub_PARAMS := SIZE=1
+scrub_SOURCES := dv/unit/ery_scrub_lane_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
