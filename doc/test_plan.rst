@@ -91,6 +91,10 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_admit_tb``
      - reduced
      - ``dv/unit/test_admit.py``
+   * - ``scrub``
+     - ``ery_scrub_lane_tb``
+     - reduced
+     - ``dv/unit/test_scrub.py``
    * - ``export``
      - ``ery_export_tb``
      - reduced
@@ -712,6 +716,23 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - at least 7W/8 − B − 1 keys in a window that starts with a full token credit
      - tokens held back for 400 cycles, then everything saturated
      - slot scheduling rules of the specification
+   * - ``scrub``
+     - ``every_error_logged_and_first_corrected``
+     - one scrub event per failing row at each index with its class, the first correctable row rewritten
+       with the clean codeword, no correctable row left after the passes, ECC_CORRECTED pulses per write
+     - 120 rows of every table planted with zero to three flipped bits, then scrubbing at SCRUB_PERIOD 1
+     - table model and SECDED decoder of the test
+   * - ``scrub``
+     - ``writes_to_the_row_cancel``
+     - no scrub write after a token to the scrubbed index in any table between the read and the write,
+       every other correction written
+     - tokens aimed at the scrubbed index while scrubbing, at least 10 cancels
+     - table model of the test, slot order
+   * - ``scrub``
+     - ``period_paces_reads``
+     - scrub reads at least SCRUB_PERIOD cycles apart and none after it is cleared
+     - SCRUB_PERIOD 57, then 0
+     - pacing rule of the specification
 
 Planned tests
 -------------
