@@ -13,7 +13,6 @@ TS_PRESCALE = 0x0C8
 IRQ_EXPORT = 1 << 3
 
 RECORD_BYTES = 32
-PACKETS_MAX = (1 << 32) - 1
 BYTES_MAX = (1 << 64) - 1
 
 

@@ -5,12 +5,14 @@ from dv.model.elog import (
     ECC_CORRECTED,
     ECC_UNCORRECTED,
     ELOG_STATUS,
+    IRQ_ECC,
     LEVEL_LEAF,
     SCRUB_PERIOD,
     SOURCE_SCRUB,
     Location,
 )
 from dv.model.formats import EMPTY_SLOT
+from dv.model.regs import IRQ_STATUS
 from dv.model.secded import NODE_CODE, RULE_CODE
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_scrub
@@ -97,6 +99,9 @@ class ScrubSingleErrorTest(ExtTest):
                         f"{name}: ECC_CORRECTED and ECC_UNCORRECTED read {counts}, expected "
                         f"{(corrected + 2, uncorrected)}")
 
+            irq = await env.regs.read(IRQ_STATUS)
+            bench.check(irq & IRQ_ECC, f"{name}: IRQ_STATUS {irq:#x} lacks the ECC event bit")
+            await env.regs.write(IRQ_STATUS, IRQ_ECC)
             env.check_answers()
             entries, dropped = await env.read_log()
             scrub = [location(SOURCE_SCRUB, 0, lane, place) for lane in (0, 1)]

@@ -4,7 +4,8 @@ import pyuvm
 
 from dv.gen.keys import key_in_rule
 from dv.model import Key, Lengths, Rule, flush, slot_write
-from dv.model.stats import EXP_TAIL, SWEEP_PERIOD, flush_positions
+from dv.model.regs import IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS
+from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, flush_positions
 from dv.tb.axil import RegAccess
 from dv.tb.export_ring import AXI_ID_EXPORT
 from dv.model.elog import ECC_UNCORRECTED, LEVEL_COUNTER, SOURCE_STATS, Location
@@ -403,6 +404,16 @@ class ExportFullTest(ExtTest):
         await env.final_drain(slack=64)
         tail = await env.regs.read(EXP_TAIL)
         bench.check(tail == env.export.write_index, f"EXP_TAIL reads {tail}, expected {env.export.write_index}")
+
+        # records have been written, and the interrupt follows its enable and clear
+        irq = await env.regs.read(IRQ_STATUS)
+        bench.check(irq & IRQ_EXPORT, f"IRQ_STATUS {irq:#x} lacks the export record bit")
+        await env.regs.write(IRQ_ENABLE, IRQ_EXPORT)
+        await bench.wait(4)
+        bench.check(env.irq.level, "irq low with the export record bit set and enabled")
+        await env.regs.write(IRQ_STATUS, IRQ_EXPORT | IRQ_COMPLETION)
+        await bench.wait(4)
+        bench.check(not env.irq.level, "irq high after the export record bit was cleared")
         await env.check_final_stamp()
 
 
