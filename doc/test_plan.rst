@@ -497,6 +497,14 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - keys in every cycle on the flow, a 300-cycle stall, then a delete and FLUSH
      - statistics model
    * - ``stats_top``
+     - ``FlushPartialSweepTest``
+     - no count lost or doubled and no record of a use after its flush, with flushes that open while
+       the sweep has read part of the flow's banks, which the ports cannot show and repetition makes
+       likely
+     - keys at 0.3 per cycle in both lanes, a FLUSH of the flow every 20 to 200 cycles for 20,000
+       cycles while the sweep passes it about every 2,600 cycles
+     - statistics model
+   * - ``stats_top``
      - ``CounterPoisonTest``
      - the record after a double-bit error in a counter row carrying the error and the counts since,
        later records exact, the statistics events logged
@@ -777,11 +785,6 @@ mostly under Ordering and Completions. A test that waits for nothing can be writ
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
      - flush
-   * - ``FlushPartialSweepTest``
-     - found with the statistics model
-     - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
-       deltas, and no record of F's old use reaches the ring.
-     - flush, export
    * - ``LeafEccTest``
      - corner case
      - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys

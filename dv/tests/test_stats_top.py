@@ -553,3 +553,33 @@ class CounterPoisonTest(ExtTest):
         bench.check(uncorrected == events and not dropped,
                     f"ECC_UNCORRECTED reads {uncorrected}, the log holds {events} events, {dropped} dropped")
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FlushPartialSweepTest(ExtTest):
+    """Flushes of a flow issued over and over while the sweep passes it every few thousand cycles, so
+    that some open while the sweep has read only part of the flow's four banks: no count is lost or
+    doubled, and no record of a use is written after its flush completes."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed + 13)
+        await env.setup(sweep=1)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 9
+        env.keys([tree.rule(flow), tree.rule(2)], rate=0.3)
+        end = bench.cycle + 20_000
+        flushes = 0
+        while bench.cycle < end:
+            await env.run_commands([flush(flow)], limit=5000)
+            flushes += 1
+            await bench.wait(rng.randrange(20, 200))
+        await env.final_drain(slack=64)
+        records = record_count(env, flow)
+        self.logger.info("%d flushes and %d records of flow %d over %d hits", flushes, records, flow,
+                         env.stats.hit_count(flow))
+        bench.check(records > 0, f"no record of flow {flow} between its flushes")
+        await env.check_final_stamp()
