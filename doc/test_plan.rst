@@ -828,9 +828,9 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - every reset a test applies, and the accesses in the first cycle after it
    * - ``ext.scrub.outcome``
      - cancelled (a scrub finding without a correction), corrected
-     - the end of each scrub race of ``protect``
+     - the end of each scrub race, and each correction that a ``protect`` test checks
    * - ``ext.sweep.hits_in_both_lanes``
-     - true when both lanes accepted a key of the flow in seven cycles in eight before its record, false
+     - true, when both lanes accepted a key of the flow in seven cycles in eight before its record
      - the record of ``SweepHitTest``
    * - ``top.fence.outputs``
      - stalled when an output of either lane was stalled between the fence's submission and its

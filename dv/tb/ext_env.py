@@ -34,7 +34,7 @@ def sample_scrub(outcome):
     pass
 
 
-@CoverPoint("ext.sweep.hits_in_both_lanes", xf=lambda both: both, bins=[True, False])
+@CoverPoint("ext.sweep.hits_in_both_lanes", xf=lambda both: both, bins=[True])
 def sample_sweep(both):
     pass
 

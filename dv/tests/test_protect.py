@@ -94,6 +94,7 @@ class ScrubSingleErrorTest(ExtTest):
             await bench.wait(200)
             self.logger.info("measured: %s error corrected in both lanes %d cycles after the scrubber started",
                              name, took)
+            sample_scrub("corrected")
             counts = await env.ecc_counts()
             bench.check(counts == (corrected + 2, uncorrected),
                         f"{name}: ECC_CORRECTED and ECC_UNCORRECTED read {counts}, expected "
@@ -294,6 +295,7 @@ class ScrubOtherRowTest(ExtTest):
 
         counts = await env.ecc_counts()
         bench.check(counts == (2, 0), f"ECC_CORRECTED and ECC_UNCORRECTED read {counts}, expected (2, 0)")
+        sample_scrub("corrected")
         entries, dropped = await env.read_log()
         scrub = [location(SOURCE_SCRUB, 0, lane, place) for lane in (0, 1)]
         check_log(env, entries, dropped, expect_scrub=scrub)
