@@ -47,7 +47,7 @@ First review
      - high
      - The scrubber compares the target of every token admitted between the scrub read and the scrub
        write with the row and drops the correction on a match.
-     - ``ScrubDuringReadTest``, ``ScrubBeforeWriteTest``
+     - ``ScrubDuringReadTest``, ``ScrubBeforeWriteTest``, unit ``writes_to_the_row_cancel``
    * - 5
      - A double-bit error on a counter row is re-encoded with the next increment as good data, and the
        export reports a huge delta as an ordinary record.
@@ -82,7 +82,7 @@ First review
      - high
      - An overdue scrub or sweep request takes the reserved slot ahead of tokens, at most one reserved
        slot in M, and the reserved slot alternates parity.
-     - ``MaintenanceProgressTest``
+     - ``MaintenanceProgressTest``, unit ``saturated_keys_tokens_and_maintenance``
    * - 10
      - A command path sized exactly at the write target cannot recover after a lane drains slowly, and
        overflow writes, which take two ring entries, halve the rate.
@@ -140,8 +140,8 @@ Second review
        parity, so the sweep waits forever for a gap in the other statistics bank.
      - high
      - A statistics gap request names the parity it needs and is granted only in a reserved slot of that
-       parity. Successive maintenance grants alternate parity.
-     - ``SweepProgressTest``
+       parity. Successive maintenance opportunities alternate parity.
+     - ``SweepProgressTest``, unit ``saturated_keys_tokens_and_maintenance``
 
 Testbench
 ---------
