@@ -356,7 +356,7 @@ class ExtEnv(EryEnv):
 def counter_banks(dut, lane, depth=4):
     from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
-    from dv.unit.test_stats import CounterRam
+    from dv.unit.test_stats import PART_ROWS, CounterRam
 
     level = [dut]
     for _ in range(depth):
@@ -367,7 +367,7 @@ def counter_banks(dut, lane, depth=4):
                     continue
                 if isinstance(child, HierarchyObject) and hasattr(child, "g_bank") and hasattr(child, "LANE") \
                         and int(child.LANE.value) == lane:
-                    return [CounterRam(child.g_bank[bank].u_counters) for bank in (0, 1)]
+                    return [CounterRam(child.g_bank[bank], PART_ROWS) for bank in (0, 1)]
                 below.append(child)
         level = below
     return []
