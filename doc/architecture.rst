@@ -208,6 +208,16 @@ After reset the unit writes the all-zero codeword into both banks, one flow per 
 Statistics export
 -----------------
 
+.. code-block:: text
+
+     merger ---hits, flushes---> counter banks (2 per lane) ---counts---> export sweep
+                                       ^                                   |     |
+                                       +--------- sweep reads -------------+     |
+     admission <------------------------------- gap requests --------------------+
+     completion writer --+
+     read-back (later) --+--> write arbiter --> AXI4 write channel
+     export records -----+
+
 One export unit (``ery_export``) serves both lanes. The sweep asks each lane's statistics unit for the
 even bank of a flow and then the odd one, and moves on to the next flow once all four banks have taken
 the request, so the two lanes read in parallel and a new flow can start every other cycle. The answers
