@@ -183,12 +183,13 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``ValidationTest``
      - status of every malformed case and no side effect, CMD_COUNT, CMD_ERRORS, IRQ_STATUS and ``irq``
      - malformed commands aimed at an installed rule, tree-map writes that would take its tree out of
-       service and fences with reserved bits, with NOPs between, keys in every cycle of both lanes
+       service, fences and flushes with reserved bits and a flush of a flow out of range, with NOPs
+       between, keys in every cycle of both lanes
      - validator of the model
    * - ``top``
      - ``NotSupportedTest``
-     - NOT_SUPPORTED for READ and FLUSH, ahead of RESERVED and BAD_FLOW
-     - node, leaf and lane 1 reads, a read with a reserved bit, flushes of a good and of a bad flow index
+     - NOT_SUPPORTED for READ, ahead of RESERVED
+     - node, leaf and lane 1 reads, a read with a reserved bit
      - validator of the model
    * - ``top``
      - ``NotSupportedOverflowTest``

@@ -36,7 +36,7 @@ class Config:
 
     @property
     def init_rows(self):
-        return max(self.leaf_rows, self.level_rows_max)
+        return max(self.leaf_rows, self.level_rows_max, self.flows)
 
 
 FULL = Config(

@@ -19,7 +19,7 @@ class Build:
 
 
 BUILD_NOW = Build(
-    frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.MAP_WR, Opcode.FENCE}),
+    frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.FLUSH}),
     batches=True,
     pair_overflow=False,
 )

@@ -11,7 +11,8 @@ EXCLUDED = {
     "top.command.status": {
         0x06: "BAD_SLOT, the slot field is no wider than the eight slots of a leaf row",
         0x0F: "BAD_LANE, reads are absent from this build and the lane field is no wider than two lanes",
-        0x12: "COUNT_ERROR, flushes and flow counters are absent from this build",
+        0x12: "COUNT_ERROR, only a counter row error planted through the macro models gives it, and the test "
+              "that plants one reports the error in an export record",
     },
     "top.result.cause": {
         3: "overflow ECC error, the overflow table is absent from this build",

@@ -364,6 +364,8 @@ def malformed_commands(cfg, target):
     add(map_write(live_without_target), CmdStatus.RESERVED, extra=1 << (1 * 32))
     add(fence(), CmdStatus.RESERVED, extra=1 << (2 * 32))
     add(fence(), CmdStatus.RESERVED, extra=1 << (4 * 32 + 31))
+    add(flush(cfg.flows), CmdStatus.BAD_FLOW)
+    add(flush(5), CmdStatus.RESERVED, extra=1 << 40)
     return cases
 
 
@@ -371,14 +373,10 @@ def unsupported_commands(cfg, target):
     tree, row, slot = target
     reserved_read = read(tree, 1, 0, 0, 1, 0x80000)
     reserved_read.extra = 1 << (3 * 32)
-    bad_flush = flush(cfg.flows)
-    bad_flush.extra = 1 << 40
     return [
         (read(tree, 0, 0, 0, 0, 0x80000), CmdStatus.NOT_SUPPORTED),
         (read(tree, 12, row, slot, 1, 0x80040), CmdStatus.NOT_SUPPORTED),
         (reserved_read, CmdStatus.NOT_SUPPORTED),
-        (flush(5), CmdStatus.NOT_SUPPORTED),
-        (bad_flush, CmdStatus.NOT_SUPPORTED),
     ]
 
 
