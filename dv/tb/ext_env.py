@@ -11,7 +11,6 @@ from dv.model.elog import ElogModel, Entry, Location, bad_rows, lookup_location
 from dv.model.formats import keys_to_dims
 from dv.model.model import classify
 from dv.model.stats import StatsModel, flush_positions
-from dv.model.validate import Build
 from dv.model.walk import walk_tree
 
 from .env import EryEnv, EryTest
@@ -19,11 +18,6 @@ from .export_ring import ExportRing, WriteChannelMonitor
 from .oracle import HostModel
 from .scoreboard import Scoreboard
 
-BUILD_EXT = Build(
-    frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.FLUSH}),
-    batches=True,
-    pair_overflow=False,
-)
 DIM_SRC_PORT = 9
 MIN_FRAME = 64
 MAX_FRAME = 9600
@@ -40,10 +34,6 @@ def sample_sweep(both):
 
 
 class ExtHostModel(HostModel):
-    def reset(self):
-        super().reset()
-        self.model.build = BUILD_EXT
-
     # per key: the answer at its stamp, the answer once every correctable row is rewritten, and the
     # failing rows that it reads in live trees, lowest tree first
     def judge(self, keys, stamps, lane):
