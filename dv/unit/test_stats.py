@@ -11,6 +11,8 @@ from dv.unit.common import CheckError, configuration, parameter, read, start_clo
 PACKETS_MAX = (1 << 32) - 1
 BYTES_MAX = (1 << 64) - 1
 LENGTH_MAX = (1 << 14) - 1
+# rows of a bank written in parallel by the initialization walk
+PART_ROWS = 2048
 COUNTER_CODE = Secded(129)
 
 # error log location fields
@@ -80,31 +82,50 @@ class StatsModel:
 class CounterRam:
     """Backdoor to one bank's macros, for planting errors and large counts."""
 
-    def __init__(self, ram):
-        self.macros = ram.g_macros
-        self.tile_w = int(self.macros.TILE_W.value)
-        self.tile_d = int(self.macros.TILE_D.value)
-        self.cols = int(self.macros.COLS.value)
+    def __init__(self, bank, part_rows=PART_ROWS):
+        self.bank = bank
+        self.part_rows = part_rows
+        self.parts = {}
         self.tiles = {}
 
-    def _mem(self, row, col):
-        if (row, col) not in self.tiles:
-            tile = self.macros.g_row[row].g_col[col]
+    # takes a bank built of parts, or one RAM wrapper alone
+    def _wrapper(self, part):
+        if hasattr(self.bank, "g_part"):
+            return self.bank.g_part[part].u_counters
+        if hasattr(self.bank, "u_counters"):
+            return self.bank.u_counters
+        return self.bank
+
+    def _part(self, part):
+        if part not in self.parts:
+            macros = self._wrapper(part).g_macros
+            self.parts[part] = (macros, int(macros.TILE_W.value), int(macros.TILE_D.value), int(macros.COLS.value))
+        return self.parts[part]
+
+    def _mem(self, part, row, col):
+        if (part, row, col) not in self.tiles:
+            tile = self._part(part)[0].g_row[row].g_col[col]
             wrapper = next(child for child in tile if re.match(r"g_fake", child._name))
-            self.tiles[(row, col)] = wrapper.u_macro.u_model.mem
-        return self.tiles[(row, col)]
+            self.tiles[(part, row, col)] = wrapper.u_macro.u_model.mem
+        return self.tiles[(part, row, col)]
+
+    def _place(self, addr):
+        part, offset = divmod(addr, self.part_rows)
+        _, tile_w, tile_d, cols = self._part(part)
+        row, index = divmod(offset, tile_d)
+        return part, row, index, tile_w, cols
 
     def read(self, addr):
-        row, index = divmod(addr, self.tile_d)
+        part, row, index, tile_w, cols = self._place(addr)
         word = 0
-        for col in range(self.cols):
-            word |= read(self._mem(row, col)[index]) << (col * self.tile_w)
+        for col in range(cols):
+            word |= read(self._mem(part, row, col)[index]) << (col * tile_w)
         return word & ((1 << COUNTER_CODE.width) - 1)
 
     def write(self, addr, codeword):
-        row, index = divmod(addr, self.tile_d)
-        for col in range(self.cols):
-            self._mem(row, col)[index].value = (codeword >> (col * self.tile_w)) & ((1 << self.tile_w) - 1)
+        part, row, index, tile_w, cols = self._place(addr)
+        for col in range(cols):
+            self._mem(part, row, col)[index].value = (codeword >> (col * tile_w)) & ((1 << tile_w) - 1)
 
 
 class StatsBench:
@@ -158,8 +179,9 @@ class StatsBench:
             init_cycles += 1
             if init_cycles > self.cfg.flows + 10:
                 raise CheckError("init_done never set")
-        if init_cycles != self.cfg.flows:
-            raise CheckError(f"initialization took {init_cycles} cycles, expected {self.cfg.flows}")
+        expected = min(self.cfg.flows, PART_ROWS)
+        if init_cycles != expected:
+            raise CheckError(f"initialization took {init_cycles} cycles, expected {expected}")
         while self.sweeps:
             await self.step()
         return init_cycles
@@ -172,7 +194,7 @@ class StatsBench:
 
     def ram(self, bank):
         if self.rams is None:
-            self.rams = [CounterRam(self.dut.dut.g_bank[b].u_counters) for b in range(2)]
+            self.rams = [CounterRam(self.dut.dut.g_bank[b], PART_ROWS) for b in range(2)]
         return self.rams[bank]
 
     def quiet(self, key):
@@ -418,7 +440,7 @@ async def random_clears_against_hits(dut):
     """Hits on a few flows with random gaps, sweeps in the free slots and flushes."""
     bench = await bench_of(dut)
     rng = random.Random(int(cocotb.RANDOM_SEED) + 7)
-    flows = [0, 1, 2, 3, bench.cfg.flows - 1]
+    flows = [0, 1, 2, 3, bench.cfg.flows // 2 + 5, bench.cfg.flows - 1]
     for _ in range(4000):
         roll = rng.random()
         op = None
