@@ -202,8 +202,10 @@ counts to the flush and restarting the row with its own increment, so hits behin
 the next use. While the second clear waits, the unit asks the export unit for a gap in that bank, and
 the clear has priority over the sweep in it.
 
-After reset the unit writes the all-zero codeword into both banks, one flow per cycle, and then sets its
-``init_done``, which admission waits for.
+Each bank is built from parts of up to 2,048 rows (32 parts at full size), and a row is read or written
+only in the part that holds it. After reset the unit writes the all-zero codeword into every part of
+both banks at once, one row per cycle, and then sets its ``init_done``, which admission waits for. The
+walk therefore takes 2,048 cycles at full size instead of 65,536.
 
 Statistics export
 -----------------

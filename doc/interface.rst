@@ -311,9 +311,9 @@ a transfer while the logic behind it is in reset.
 
 Once the internal reset is released, the block writes the all-zero codeword into every row of every
 table and every counter, one row index per cycle in all tables at once. It then sets ``STATUS.init_done``.
-The counter banks hold a row for every flow, so their walk is the longest at full size and takes
-65,536 cycles (114 µs). At reduced size the trees and the counters both take 1,024 cycles. The all-zero
-codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
+A counter bank is written in parts of up to 2,048 rows at once, so the walk takes 2,048 cycles at full
+size (3.6 µs), set by the counters, and 1,024 cycles at reduced size, set by the trees and the counters
+alike. The all-zero codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
 zero counter, so every key misses until commands fill the trees. The key inputs hold ``tready`` low and
 the command processor does not fetch until ``init_done`` is set. The AXI4-Lite slave answers from the
 first cycles after the internal reset is released, so software can set up the rings while the tables

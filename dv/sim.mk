@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats export axi_wr_arb err_log admit scrub
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -45,6 +45,11 @@ stats_MODULE := dv.unit.test_stats
 stats_TOPLEVEL := ery_stats_tb
 stats_PARAMS := SIZE=1
 stats_SOURCES := dv/unit/ery_stats_tb.sv
+
+stats_full_MODULE := dv.unit.test_stats
+stats_full_TOPLEVEL := ery_stats_tb
+stats_full_PARAMS := SIZE=0
+stats_full_SOURCES := dv/unit/ery_stats_tb.sv
 
 export_MODULE := dv.unit.test_export
 export_TOPLEVEL := ery_export_tb

@@ -36,6 +36,13 @@ module ery_stats #(
   localparam int unsigned BANKS = 2;
   localparam int unsigned HALF_W = 32;
 
+  // each bank is split into parts of at most 2,048 rows, which the initialization walk writes in
+  // parallel, so that it takes no longer than the tree walk
+  localparam int unsigned PART_ROWS_MAX = 2048;
+  localparam int unsigned PART_ROWS = (FLOWS < PART_ROWS_MAX) ? FLOWS : PART_ROWS_MAX;
+  localparam int unsigned PART_ADDR_W = ery_pkg::clog2_min1(PART_ROWS);
+  localparam int unsigned PARTS = (FLOWS + PART_ROWS - 1) / PART_ROWS;
+
   // an operation on stats_op_i belongs to the bank of the slot's phase at admission
   localparam logic ARRIVAL_FLIP = 1'(ery_pkg::stats_delay(CFG));
 
@@ -76,7 +83,7 @@ module ery_stats #(
 
   logic arrival_bank;
   logic init_done_q;
-  logic [ADDR_W-1:0] init_row_q;
+  logic [PART_ADDR_W-1:0] init_row_q;
 
   flush_wait_t flush_wait_q;
   logic flush_busy_q;
@@ -95,11 +102,15 @@ module ery_stats #(
 
   logic [BANKS-1:0] read_req;
   logic [BANKS-1:0] write_req;
-  logic [BANKS-1:0] ram_en;
-  logic [BANKS-1:0] ram_we;
-  logic [ADDR_W-1:0] ram_addr[BANKS];
+  logic [PARTS-1:0] read_part;
+  logic [PARTS-1:0] write_part;
+  logic [PARTS-1:0] capture_part;
+  logic [BANKS-1:0][PARTS-1:0] ram_en;
+  logic [BANKS-1:0][PARTS-1:0] ram_we;
+  logic [PART_ADDR_W-1:0] ram_addr[BANKS][PARTS];
   logic [COUNTER_CW_W-1:0] ram_wdata;
-  logic [COUNTER_CW_W-1:0] ram_rdata[BANKS];
+  logic [COUNTER_CW_W-1:0] ram_rdata[BANKS][PARTS];
+  logic [COUNTER_CW_W-1:0] capture_word;
   logic [COUNTER_CW_W-1:0] new_codeword;
   logic [COUNTER_CW_W-1:COUNTER_W] write_check_q;
 
@@ -160,7 +171,7 @@ module ery_stats #(
       init_done_q <= 1'b0;
     end else if (!init_done_q) begin
       init_row_q  <= init_row_q + 1'b1;
-      init_done_q <= (init_row_q == ADDR_W'(FLOWS - 1));
+      init_done_q <= (init_row_q == PART_ADDR_W'(PART_ROWS - 1));
     end
   end
 
@@ -255,42 +266,69 @@ module ery_stats #(
   // always in the other bank's phase, so the single port never sees a read and a write together
   assign ram_wdata = init_done_q ? {write_check_q, write_q.counts} : '0;
 
+  for (genvar part = 0; part < PARTS; part++) begin : g_part_select
+    assign read_part[part] = (op_read_q.flow >> PART_ADDR_W) == FLOW_W'(part);
+    assign write_part[part] = (write_q.flow >> PART_ADDR_W) == FLOW_W'(part);
+    assign capture_part[part] = (op_capture_q.flow >> PART_ADDR_W) == FLOW_W'(part);
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign read_req[b] = op_read_q.valid && (op_read_q.bank == 1'(b));
+    assign read_req[b]  = op_read_q.valid && (op_read_q.bank == 1'(b));
     assign write_req[b] = !init_done_q || (write_valid_q && (write_q.bank == 1'(b)));
 
-    // the ports are held idle during reset, so that no macro is enabled from the power-up state
-    assign ram_en[b] = rst_n && (read_req[b] || write_req[b]);
-    assign ram_we[b] = rst_n && write_req[b];
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      localparam int unsigned ROWS = (part + 1 < PARTS) ? PART_ROWS : FLOWS - part * PART_ROWS;
 
-    always_comb begin
-      if (!init_done_q) begin
-        ram_addr[b] = init_row_q;
-      end else if (write_req[b]) begin
-        ram_addr[b] = write_q.flow[ADDR_W-1:0];
-      end else begin
-        ram_addr[b] = op_read_q.flow[ADDR_W-1:0];
+      logic init_write;
+      logic part_read;
+      logic part_write;
+
+      assign init_write = !init_done_q && ({1'b0, init_row_q} < (PART_ADDR_W + 1)'(ROWS));
+      assign part_read = read_req[b] && read_part[part];
+      assign part_write = init_write || (init_done_q && write_req[b] && write_part[part]);
+
+      // the ports are held idle during reset, so that no macro is enabled from the power-up state
+      assign ram_en[b][part] = rst_n && (part_read || part_write);
+      assign ram_we[b][part] = rst_n && part_write;
+
+      always_comb begin
+        if (!init_done_q) begin
+          ram_addr[b][part] = init_row_q;
+        end else if (write_req[b]) begin
+          ram_addr[b][part] = write_q.flow[PART_ADDR_W-1:0];
+        end else begin
+          ram_addr[b][part] = op_read_q.flow[PART_ADDR_W-1:0];
+        end
       end
-    end
 
-    ery_ram_sp #(
-        .WIDTH(COUNTER_CW_W),
-        .DEPTH(FLOWS),
-        .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
-    ) u_counters (
-        .clk  (clk),
-        .en   (ram_en[b]),
-        .we   (ram_we[b]),
-        .addr (ram_addr[b]),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata[b])
-    );
+      ery_ram_sp #(
+          .WIDTH(COUNTER_CW_W),
+          .DEPTH(ROWS),
+          .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
+      ) u_counters (
+          .clk  (clk),
+          .en   (ram_en[b][part]),
+          .we   (ram_we[b][part]),
+          .addr (ram_addr[b][part]),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata[b][part])
+      );
+    end
   end
 
   // capture
+  always_comb begin
+    capture_word = '0;
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      if (capture_part[part]) begin
+        capture_word |= op_capture_q.bank ? ram_rdata[1][part] : ram_rdata[0][part];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (op_capture_q.valid) begin
-      codeword_q <= op_capture_q.bank ? ram_rdata[1] : ram_rdata[0];
+      codeword_q <= capture_word;
     end
   end
 
@@ -536,11 +574,11 @@ module ery_stats #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
     bank_read_in_read_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (ram_en[b] && !ram_we[b]) |-> read_phase_bank_q == 1'(b));
+        |(ram_en[b] & ~ram_we[b]) |-> read_phase_bank_q == 1'(b));
 
     bank_write_in_write_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (ram_we[b] && init_done_q) |-> read_phase_bank_q != 1'(b));
+        (|ram_we[b] && init_done_q) |-> read_phase_bank_q != 1'(b));
 
     bank_not_read_and_written :
     assert property (@(posedge clk) disable iff (!rst_n) !(read_req[b] && write_req[b]));
