@@ -37,7 +37,7 @@ module ery_stats #(
   localparam int unsigned HALF_W = 32;
 
   // each bank is split into parts of at most 2,048 rows, which the initialization walk writes in
-  // parallel, so that it takes no longer than the tree walk
+  // parallel to keep it short
   localparam int unsigned PART_ROWS_MAX = 2048;
   localparam int unsigned PART_ROWS = (FLOWS < PART_ROWS_MAX) ? FLOWS : PART_ROWS_MAX;
   localparam int unsigned PART_ADDR_W = ery_pkg::clog2_min1(PART_ROWS);
