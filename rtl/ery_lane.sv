@@ -31,6 +31,7 @@ module ery_lane #(
 
   localparam int unsigned STAGES = CFG.levels + 2;
   localparam int unsigned TREE_CYCLES = 2 + 3 * CFG.levels + 4;
+  localparam int unsigned TREE_INDEX_W = ery_pkg::clog2_min1(CFG.trees);
 
   // a tree stage writes or starts its read in its first cycle and selects the key's field in
   // its second, while the root does both in its first
@@ -112,21 +113,30 @@ module ery_lane #(
     end else begin : g_check
       ery_pkg::scrub_rd_t carried;
       ery_pkg::scrub_rd_t filled;
+      logic [CFG.trees-1:0] fixes;
+      logic [TREE_INDEX_W-1:0] first_tree;
 
       assign carried = ery_pkg::slot_scrub_rd(slot_pipe[position]);
 
+      for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_fixes
+        assign fixes[tree] = tree_check[tree][STAGE_AT].valid && tree_check[tree][STAGE_AT].fix;
+      end
+
+      always_comb begin
+        first_tree = '0;
+        for (int tree = CFG.trees - 1; tree >= 0; tree--) begin
+          if (fixes[tree]) first_tree = TREE_INDEX_W'(tree);
+        end
+      end
+
       always_comb begin
         filled = carried;
-        if (!carried.found) begin
-          for (int tree = CFG.trees - 1; tree >= 0; tree--) begin
-            if (tree_check[tree][STAGE_AT].valid && tree_check[tree][STAGE_AT].fix) begin
-              filled.found = 1'b1;
-              filled.tree = ery_pkg::TREE_W'(tree);
-              filled.level = stage_level(STAGE_AT);
-              filled.slot = tree_check[tree][STAGE_AT].fix_slot;
-              filled.codeword = tree_check[tree][STAGE_AT].fix_codeword;
-            end
-          end
+        if (!carried.found && (|fixes)) begin
+          filled.found = 1'b1;
+          filled.tree = ery_pkg::TREE_W'(first_tree);
+          filled.level = stage_level(STAGE_AT);
+          filled.slot = tree_check[first_tree][STAGE_AT].fix_slot;
+          filled.codeword = tree_check[first_tree][STAGE_AT].fix_codeword;
         end
       end
 
