@@ -398,7 +398,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``protect``
      - ``ScrubBeforeWriteTest``
      - the same with the rewrite landing after the scrub read has returned and before the scrub write
-     - as above for 9,000 cycles with five filler tokens and keys in every cycle of both lanes, so that
+     - as above for 7,000 cycles with five filler tokens and keys in every cycle of both lanes, so that
        each scrub write waits for a maintenance opportunity
      - model, scrub rule
    * - ``protect``
@@ -419,7 +419,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - export records and a scrub correction under saturated hits and updates, at least 7W/8 − B − 1
        keys in each lane in a window of W cycles, measured
      - keys in every cycle hitting eight flows, started when a sweep pass has just passed a marker flow
-       below them, 40 writes outstanding, a single-bit error in a row that no key reads, 8,000 cycles
+       below them, 40 writes outstanding, a single-bit error in a row that no key reads, 6,000 cycles
      - the specification's target, statistics model
    * - ``protect``
      - ``ScrubResetTest``
@@ -430,7 +430,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``stats_top``
      - ``CounterInvariantTest``
      - the counter invariant with hits on one flow in every cycle of both lanes
-     - 6,000 cycles of saturated hits, sweep running, three flushes of the flow
+     - 4,000 cycles of saturated hits, sweep running, three flushes of the flow
      - statistics model
    * - ``stats_top``
      - ``SweepHitTest``
@@ -483,7 +483,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``ExportFullTest``
      - no count lost and no record written twice or into a full ring
      - hits at 0.2 per cycle on 84 flows in three trees, with the host taking no record until the ring
-       has been full for 3,000 cycles
+       has been full for 2,000 cycles
      - statistics model, ring rules
    * - ``stats_top``
      - ``SweepResetTest``

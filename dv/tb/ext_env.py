@@ -49,11 +49,10 @@ class ExtHostModel(HostModel):
             group = order[start:end]
             expects = model.expect_many([keys[i] for i in group], [stamp] * len(group), lane)
             state = model.state_at(stamp, lane)
-            live = [tree for tree in range(model.cfg.trees) if state.is_live(tree)]
             dims = keys_to_dims([keys[i] for i in group])
             for index, expect, key_dims in zip(group, expects, dims):
                 rows = []
-                for tree in live:
+                for tree in expect.ecc_trees:
                     rows.extend(bad_rows(state, walk_tree(state, tree, key_dims, model.root_checked)))
                 now = expect.verdict()
                 fixed = now

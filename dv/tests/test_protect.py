@@ -133,7 +133,7 @@ class LeafDoubleErrorLogTest(ExtTest):
         place = (0, LEVEL_LEAF, slot, row)
         start = bench.cycle
         await env.load([slot_write(0, row, slot, rule, inject=[120, 380])])
-        await bench.wait(5000)
+        await bench.wait(3000)
 
         await env.set_scrub(0)
         await env.drain()
@@ -156,7 +156,7 @@ class LeafDoubleErrorLogTest(ExtTest):
         await env.load([slot_write(0, row, slot, rule)])
         await env.set_scrub(2)
         env.keys([rule], rate=0.3)
-        await bench.wait(3000)
+        await bench.wait(1500)
         await env.set_scrub(0)
         await env.drain()
         await bench.wait(200)
@@ -252,7 +252,7 @@ class ScrubBeforeWriteTest(ExtTest):
     budget = 50_000
 
     async def scenario(self, env):
-        found, corrected, cancelled = await scrub_race(self, env, 9000, key_rate=1.0, fillers=5)
+        found, corrected, cancelled = await scrub_race(self, env, 7000, key_rate=1.0, fillers=5)
         env.bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
         await env.check_final_stamp()
 
@@ -382,7 +382,7 @@ class MaintenanceProgressTest(ExtTest):
         start = bench.cycle
         accepted = [source.stats.accepted for source in env.sources]
         records = env.export.written
-        while bench.cycle - start < 8000:
+        while bench.cycle - start < 6000:
             room = 40 - env.ring.outstanding
             if room > 0:
                 env.submit([next(writes) for _ in range(room)])

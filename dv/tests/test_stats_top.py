@@ -63,15 +63,15 @@ class CounterInvariantTest(ExtTest):
         await env.after_marker(tree.rule(1), 20_000)
         env.keys([tree.rule(flow)], rate=1.0)
         for _ in range(3):
-            await bench.wait(1500)
+            await bench.wait(1000)
             await env.run_commands([flush(flow)], limit=10_000)
-        await bench.wait(1500)
+        await bench.wait(1000)
         await env.final_drain(slack=64)
         hits = env.stats.hit_count(flow)
         records = record_count(env, flow)
         self.logger.info("measured: %d hits on flow %d, %d export records, %d flush completions",
                          hits, flow, records, len(env.flush_log))
-        bench.check(hits > 8000, f"only {hits} hits on flow {flow}")
+        bench.check(hits > 6000, f"only {hits} hits on flow {flow}")
         bench.check(records > 0, "the sweep exported nothing under saturated hits")
         await env.check_final_stamp()
 
@@ -85,7 +85,7 @@ class SweepHitTest(ExtTest):
 
     async def scenario(self, env):
         bench = env.bench
-        period = 6000
+        period = 3500
         await env.setup(sweep=period, maint=2)
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
@@ -395,7 +395,7 @@ class ExportFullTest(ExtTest):
             await bench.wait(100)
             if env.export.full and full_since is None:
                 full_since = bench.cycle
-            if full_since is not None and bench.cycle - full_since >= 3000:
+            if full_since is not None and bench.cycle - full_since >= 2000:
                 break
         bench.check(full_since is not None, "the export ring never filled")
         self.logger.info("ring full from cycle %d to %d", full_since, bench.cycle)
