@@ -457,7 +457,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``FlowReuseTest``
      - the flush returning the counts of the first use and the records after it only those of the
        second
-     - hits, delete, FLUSH, a new rule under the same index in another leaf row, hits
+     - hits, delete, FLUSH, a new rule under the same index in another leaf row, hits, with TS_PRESCALE
+       99 so that last-hit times count in ticks of 100 cycles
      - statistics model
    * - ``stats_top``
      - ``FlushHeldRecordTest``

@@ -198,16 +198,17 @@ class StatsModel:
                     out.append(f"flow {flow}: record in cycle {item.cycle} with a last hit time but no packets")
         return out
 
-    def check_times(self, stamp_of, slack):
-        """Last-hit times against the cycles of the hits: each must lie between the first hit after the
-        flow's previous record and the record's own arrival, with `slack` timestamp ticks either side."""
+    def check_times(self, stamp_of, reach, slack):
+        """Last-hit times against the cycles of the hits: each must lie between the first hit accepted
+        up to `reach` cycles before the flow's previous record and the record's own arrival, with `slack`
+        timestamp ticks either side."""
         out = []
         for flow, ledger in sorted(self.flows.items()):
             previous = -1
             for item in ledger.records:
                 if not item.packets:
                     continue
-                counted = [h.accepted for h in ledger.hits if previous - 4 * slack <= h.accepted < item.cycle]
+                counted = [h.accepted for h in ledger.hits if previous - reach <= h.accepted < item.cycle]
                 low = stamp_of(min(counted)) - slack if counted else 0
                 high = stamp_of(item.cycle) + slack
                 if not low <= item.last_hit <= high:

@@ -174,6 +174,8 @@ class ExtEnv(EryEnv):
         self.elog = ElogModel()
         self.flush_flows = {}
         self.flush_log = []
+        self.prescale = 0
+        self.prescale_cycle = 0
         self.handshakes = [[], []]
         for lane, (monitor, board) in enumerate(zip(self.monitors, self.scoreboards)):
             monitor.on_result = self._result_hook(lane, board)
@@ -200,6 +202,7 @@ class ExtEnv(EryEnv):
 
     def on_block_reset(self):
         super().on_block_reset()
+        self.prescale = 0
         self.stats.reset()
         self.elog.reset()
         for board in self.scoreboards:
@@ -244,7 +247,8 @@ class ExtEnv(EryEnv):
 
     # set-up
 
-    async def setup(self, scrub=0, sweep=0, maint=None, token_share=None, inject=False, exp_log2=7, irq=0):
+    async def setup(self, scrub=0, sweep=0, maint=None, token_share=None, inject=False, exp_log2=7, irq=0,
+                    prescale=0):
         if inject:
             self.ring.inject_en = True
             self.host.set_inject(True)
@@ -257,6 +261,9 @@ class ExtEnv(EryEnv):
             writes.append((regmap.TOKEN_SHARE, token_share))
         for addr, data in writes:
             await self.regs.write(addr, data)
+        if prescale:
+            access = await self.regs.write(statsmap.TS_PRESCALE, prescale)
+            self.prescale, self.prescale_cycle = prescale, access.data_done
         await self.ring.configure()
 
     async def install(self, tree, flows):
@@ -275,7 +282,10 @@ class ExtEnv(EryEnv):
 
     # timestamp at a cycle, which counts every cycle from the release of reset while TS_PRESCALE is 0
     def stamp_of(self, cycle):
-        return max(0, cycle - self.bench.release_cycle - 2)
+        start = self.bench.release_cycle + 2
+        if not self.prescale or cycle < self.prescale_cycle:
+            return max(0, cycle - start)
+        return max(0, self.prescale_cycle - start) + (cycle - self.prescale_cycle) // (self.prescale + 1)
 
     # statistics
 
@@ -299,7 +309,9 @@ class ExtEnv(EryEnv):
         self.check_answers()
         positions = flush_positions(self.host.model.tokens)
         problems = self.stats.problems(positions, drained=drained, slack=slack)
-        problems += self.stats.check_times(self.stamp_of, slack=self.latency + 16)
+        period = self.prescale + 1
+        problems += self.stats.check_times(self.stamp_of, reach=4 * (self.latency + 16),
+                                           slack=(self.latency + 16) // period + 2)
         if problems:
             self.bench.fail(f"{len(problems)} statistics mismatches: " + "; ".join(problems[:8]))
 

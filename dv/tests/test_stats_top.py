@@ -196,7 +196,7 @@ class FlowReuseTest(ExtTest):
 
     async def scenario(self, env):
         bench = env.bench
-        await env.setup(sweep=1)
+        await env.setup(sweep=1, prescale=99)
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
         flow = 9
@@ -212,6 +212,8 @@ class FlowReuseTest(ExtTest):
         await env.load([tree.add(flow, quarter=3)])
         env.keys([tree.rule(flow)] + others, rate=0.5)
         await bench.wait(2000)
+        env.stop_keys()
+        await bench.wait_until(lambda: record_count(env, flow, done) > 0, 20_000, "a record of the second use")
         await env.final_drain()
 
         uses = env.stats.uses(flow, flush_positions(env.host.model.tokens))
@@ -219,6 +221,7 @@ class FlowReuseTest(ExtTest):
         self.logger.info("flow %d: first use %d hits, flush %d packets; second use %d hits, %d records after "
                          "the flush", flow, uses[0][0].packets, uses[0][2].packets, uses[1][0].packets, len(after))
         bench.check(uses[0][0].packets and uses[1][0].packets, "a use of the flow saw no hit")
+        bench.check(after and after[0].last_hit, "no record with a last-hit time after the flush")
         await env.check_final_stamp()
 
 
