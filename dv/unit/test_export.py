@@ -1,3 +1,4 @@
+import os
 import random
 from collections import defaultdict, deque
 
@@ -14,6 +15,8 @@ COUNTS_W = 129
 RSP_W = 1 + 16 + COUNTS_W
 FLUSH_W = 97
 MASK32 = (1 << 32) - 1
+# each test's own seed is offset by the suite seed, so that SEED reruns every test on new traffic
+SEED_OFFSET = 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
 
 
 def pack_counts(packets, octets, last_hit, error):
@@ -55,7 +58,7 @@ class ExportBench:
         self.dut = dut
         self.cfg = configuration(dut)
         self.size = parameter(dut, "SIZE", 1)
-        self.random = random.Random(seed)
+        self.random = random.Random(seed + SEED_OFFSET)
         self.flows = self.cfg.flows
         self.banks = [[Bank(), Bank()] for _ in range(2)]
         self.cycle = 0
