@@ -97,7 +97,7 @@ endef
 
 # cocotb's own Verilator flow; the binary ignores the compile options that it is handed again
 define sim_verilator
-env "COMPILE_ARGS=--assert --timing -Wno-fatal $(addprefix -G,$($(1)_PARAMS)) \
+env "COMPILE_ARGS=--assert --timing -Wno-fatal --output-split-cfuncs 2000 $(addprefix -G,$($(1)_PARAMS)) \
   $(if $($(1)_RANDOM_INIT),--x-initial unique)" \
   "COCOTB_PLUSARGS=$(if $($(1)_RANDOM_INIT),+verilator+rand+reset+2 +verilator+seed+$(SEED))" \
   $(addprefix ERY_,$($(1)_PARAMS)) PYTHONPATH=$(CURDIR) \
