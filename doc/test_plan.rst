@@ -422,6 +422,12 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        below them, 40 writes outstanding, a single-bit error in a row that no key reads, 6,000 cycles
      - the specification's target, statistics model
    * - ``protect``
+     - ``ErrorLogFullTest``
+     - sixteen entries held with their repeats, every other event counted as dropped, ECC_UNCORRECTED
+       equal to the events held and dropped, ``irq`` for bit 2
+     - double-bit errors in leaf rows 0 to 9 of a tree that no key walks, several scrub passes
+     - error log rules
+   * - ``protect``
      - ``ScrubResetTest``
      - reset while the scrubber logs a double error, SCRUB_PERIOD, the ECC counts and ELOG_STATUS zero
        in the first cycle after it, clean tables, a scrub correction afterwards

@@ -470,3 +470,39 @@ class ScrubResetTest(ExtTest):
         bench.check(counts == (2, 0), f"ECC counts {counts} after reset and one planted single error")
         await env.drain()
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class ErrorLogFullTest(ExtTest):
+    """Double errors in more rows than the log holds: the log keeps sixteen entries and their repeats,
+    counts every other event as dropped, and ECC_UNCORRECTED counts them all."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(inject=True, irq=IRQ_ECC)
+        rows = list(range(10))
+        await env.load([slot_write(1, row, 0, EMPTY_SLOT, inject=[3, 7]) for row in rows])
+        await env.set_scrub(1)
+        await bench.wait(3000)
+        await env.set_scrub(0)
+        await bench.wait(200)
+        bench.check(env.irq.level, "irq low with the ECC event bit enabled")
+
+        uncorrected = await env.regs.read(ECC_UNCORRECTED)
+        entries, dropped = await env.read_log()
+        places = {(1, LEVEL_LEAF, 0, row) for row in rows}
+        stray = [str(entry.location) for entry in entries
+                 if entry.location.source != SOURCE_SCRUB or not entry.location.uncorrectable
+                 or entry.location.place() not in places]
+        events = sum(entry.count + 1 for entry in entries)
+        self.logger.info("measured: %d entries holding %d events, %d dropped, ECC_UNCORRECTED %d",
+                         len(entries), events, dropped, uncorrected)
+        bench.check(not stray, f"unexpected log entries {stray}")
+        bench.check(len(entries) == 16, f"{len(entries)} entries held, the log holds 16")
+        bench.check(dropped >= 4, f"{dropped} events dropped for 20 locations in a log of 16")
+        bench.check(all(entry.count >= 1 for entry in entries), "an entry was never repeated over several passes")
+        bench.check(uncorrected == events + dropped,
+                    f"ECC_UNCORRECTED reads {uncorrected}, the log held {events} events and dropped {dropped}")
+        await env.check_final_stamp()
