@@ -464,7 +464,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - the flush returning the counts of the first use and the records after it only those of the
        second
      - hits, delete, FLUSH, a new rule under the same index in another leaf row, hits, with TS_PRESCALE
-       99 so that last-hit times count in ticks of 100 cycles
+       99 so that last-hit times count in ticks of 100 cycles, and a host memory that raises AWREADY
+       only once write data waits
      - statistics model
    * - ``stats_top``
      - ``FlushHeldRecordTest``

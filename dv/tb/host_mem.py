@@ -47,6 +47,9 @@ class HostMemory(Agent):
         self.aw_ready_p = aw_ready
         self.w_ready_p = w_ready
         self.r_gap = r_gap
+        # with this set AWREADY rises only once write data waits, as some interconnects do
+        self.aw_after_w = False
+        self.aw_stalls = 0
         self.read_checks = []
         self.write_hooks = []
         self.ar_cycles = []
@@ -104,6 +107,8 @@ class HostMemory(Agent):
             return
         self.drive_ar = self._pick(self.ar_ready_p)
         self.drive_aw = self._pick(self.aw_ready_p)
+        if self.aw_after_w and not self._data_waiting():
+            self.drive_aw = 0
         self.drive_w = self._pick(self.w_ready_p)
         self.ar["ready"].set(self.drive_ar)
         self.aw["ready"].set(self.drive_aw)
@@ -134,6 +139,9 @@ class HostMemory(Agent):
             self.b["valid"].set(1)
         else:
             self.b["valid"].set(0)
+
+    def _data_waiting(self):
+        return "w" in self.held or len(self.w_beats) > sum(burst.beats for burst in self.aw_queue)
 
     def _stable(self, channel, valid, fields):
         held = self.held.get(channel)
@@ -182,6 +190,7 @@ class HostMemory(Agent):
                 self._accept_aw(*fields)
             elif awvalid:
                 self.held["aw"] = fields
+                self.aw_stalls += 1
 
         # write data
         wvalid = self.w["valid"].get()

@@ -196,6 +196,7 @@ class FlowReuseTest(ExtTest):
 
     async def scenario(self, env):
         bench = env.bench
+        env.mem.aw_after_w = True
         await env.setup(sweep=1, prescale=99)
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
@@ -222,6 +223,7 @@ class FlowReuseTest(ExtTest):
                          "the flush", flow, uses[0][0].packets, uses[0][2].packets, uses[1][0].packets, len(after))
         bench.check(uses[0][0].packets and uses[1][0].packets, "a use of the flow saw no hit")
         bench.check(after and after[0].last_hit, "no record with a last-hit time after the flush")
+        bench.check(env.mem.aw_stalls > 0, "no write address waited for its data")
         await env.check_final_stamp()
 
 
