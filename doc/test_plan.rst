@@ -428,6 +428,13 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - double-bit errors in leaf rows 0 to 9 of a tree that no key walks, several scrub passes
      - error log rules
    * - ``protect``
+     - ``RootRecoveryTest``
+     - keys of both lanes reading a root with a single-bit error recovered within 4·M·N + 3·LAT cycles
+       of the first error result, ECC_CORRECTED rising by two
+     - the root of a tree with every key's path rewritten with one flipped bit, keys at 0.5 per cycle,
+       SCRUB_PERIOD 0 and then 100,000
+     - scrub rule
+   * - ``protect``
      - ``ScrubResetTest``
      - reset while the scrubber logs a double error, SCRUB_PERIOD, the ECC counts and ELOG_STATUS zero
        in the first cycle after it, clean tables, a scrub correction afterwards

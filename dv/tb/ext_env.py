@@ -83,7 +83,11 @@ class ExtScoreboard(Scoreboard):
             if got == now:
                 if now != fixed and single <= self.corrected:
                     self.fail(f"{where} gave {got}, but its rows were already read corrected in this lane")
+                for row in single:
+                    self.first_error.setdefault(row, record.accepted)
             elif got == fixed:
+                for row in single - self.corrected:
+                    self.first_fixed[row] = record.accepted
                 self.corrected |= single
                 self.fixed_results += 1
             else:
@@ -185,6 +189,8 @@ class ExtEnv(EryEnv):
             board.ext = self
             board.corrected = set()
             board.fixed_results = 0
+            board.first_error = {}
+            board.first_fixed = {}
         self.export = self.bench.add(ExportRing(self.bench, self.regs, self.mem))
         self.writes = self.bench.add(WriteChannelMonitor(self.bench, self.export))
         self.export.on_record = self.on_record
@@ -207,6 +213,8 @@ class ExtEnv(EryEnv):
         self.elog.reset()
         for board in self.scoreboards:
             board.corrected = set()
+            board.first_error = {}
+            board.first_fixed = {}
 
     def check_lane1_idle(self):
         pass

@@ -506,3 +506,42 @@ class ErrorLogFullTest(ExtTest):
         bench.check(uncorrected == events + dropped,
                     f"ECC_UNCORRECTED reads {uncorrected}, the log held {events} events and dropped {dropped}")
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class RootRecoveryTest(ExtTest):
+    """A single-bit error in a tree's root, which every key reads, with the scrubber stopped and then
+    with a long scrub period: keys in both lanes recover within a few maintenance opportunities."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup(inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+        root = tree.node(0, 0)
+        share = 8
+        maint = 8
+        bound = 4 * maint * share + 3 * env.latency
+        for period, position in ((0, 30), (100_000, 44)):
+            await env.set_scrub(period)
+            corrected, _ = await env.ecc_counts()
+            place, codeword = (0, 0, 0, 0), node_codeword(root, [position])
+            await env.load([node_write(0, 0, 0, root, inject=[position])])
+            took = await until_corrected(env, (place, codeword), 4000)
+            recovery = [board.first_fixed[(place, codeword)] - board.first_error.get((place, codeword), 0)
+                        for board in env.scoreboards]
+            self.logger.info("measured: SCRUB_PERIOD %d, keys read the root corrected %s cycles after the "
+                             "first error result, by lane", period, recovery)
+            bench.check(all(cycles <= bound for cycles in recovery),
+                        f"SCRUB_PERIOD {period}: keys recovered after {recovery} cycles, bound {bound}")
+            counts = await env.ecc_counts()
+            bench.check(counts[0] == corrected + 2, f"SCRUB_PERIOD {period}: ECC_CORRECTED {counts[0]}, "
+                                                   f"expected {corrected + 2}")
+            await env.read_log()
+            env.elog.reset()
+        await env.set_scrub(0)
+        await env.drain()
+        await env.check_final_stamp()
