@@ -521,6 +521,13 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
        cycles while the sweep passes it about every 2,600 cycles
      - statistics model
    * - ``stats_top``
+     - ``FlushSweepTieTest``
+     - the counter invariant, and records and flushes on both sides of the boundary, for flushes that
+       open in the cycles in which the sweep reads the flow and issues its record
+     - a FLUSH of a hit flow doorbelled 44 to 70 cycles, in steps of two, before the flow's record is
+       due, with passes timed from the record of the pass before
+     - statistics model
+   * - ``stats_top``
      - ``CounterPoisonTest``
      - the record after a double-bit error in a counter row carrying the error and the counts since,
        later records exact, the statistics events logged

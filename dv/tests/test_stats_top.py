@@ -588,3 +588,45 @@ class FlushPartialSweepTest(ExtTest):
                          env.stats.hit_count(flow))
         bench.check(records > 0, f"no record of flow {flow} between its flushes")
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class FlushSweepTieTest(ExtTest):
+    """FLUSH of a flow timed against the sweep's visit to it, over a range of offsets one step apart, so
+    that the flush opens in the cycles where the sweep reads the flow's banks and issues its record."""
+
+    budget = 70_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        period = 2800
+        await env.setup(sweep=period)
+        tree = PortTree(0, base_row=4)
+        flow = 2
+        await env.install(tree, [flow])
+        env.keys([tree.rule(flow)], rate=0.05)
+        await bench.wait_until(lambda: record_count(env, flow) >= 2, 4 * period, "two passes of the sweep")
+        arrivals = [cycle for cycle, record in env.export.records if record.flow == flow]
+        interval = arrivals[-1] - arrivals[-2]
+        offsets = list(range(44, 72, 2))
+        outcomes = []
+        for offset in offsets:
+            last = max(cycle for cycle, record in env.export.records if record.flow == flow)
+            due = last + interval - offset
+            if due <= bench.cycle:
+                due += interval
+            await bench.wait(due - bench.cycle)
+            env.submit([flush(flow)])
+            await env.wait_commands(limit=5000)
+            done = env.flush_log[-1][1]
+            written = any(due <= cycle <= done for cycle, record in env.export.records if record.flow == flow)
+            outcomes.append((offset, "record" if written else "flush", env.flush_log[-1][2]))
+            await bench.wait_until(lambda: max(cycle for cycle, record in env.export.records
+                                               if record.flow == flow) > due, 2 * interval,
+                                   "the next record of the flow")
+        self.logger.info("sweep passes %d cycles apart; by offset before the record's expected arrival, what "
+                         "carried the pass's counts and the flush's packets: %s", interval, outcomes)
+        kinds = {kind for _, kind, _ in outcomes}
+        bench.check(kinds == {"record", "flush"}, f"the offsets never crossed the sweep's visit: {outcomes}")
+        await env.final_drain(slack=64)
+        await env.check_final_stamp()
