@@ -190,6 +190,8 @@ module ery_lane #(
       .admit_slot_i(slot_i),
       .check_i     (tree_check),
       .end_slot_i  (slot_pipe[TREE_CYCLES]),
+      .hint_valid  (lookup_event_valid && !lookup_event_loc.uncorrectable),
+      .hint_row    (lookup_event_loc.row[ery_pkg::ROW_W-1:0]),
       .event_valid (scrub_event_valid),
       .event_loc   (scrub_event_loc),
       .corrected   (scrub_corrected)

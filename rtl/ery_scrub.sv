@@ -5,20 +5,22 @@ module ery_scrub #(
     parameter type scrub_check_t = ery_pkg::scrub_check_t,
     localparam int unsigned STAGES = CFG.levels + 2
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic               [31:0] scrub_period,
-    input  logic                      init_done,
-    output logic                      scrub_valid,
-    output logic                      scrub_urgent,
-    output slot_t                     scrub_slot,
-    input  logic                      scrub_ready,
-    input  slot_t                     admit_slot_i,
-    input  scrub_check_t              check_i     [CFG.trees][STAGES],
-    input  slot_t                     end_slot_i,
-    output logic                      event_valid,
-    output ery_pkg::elog_loc_t        event_loc,
-    output logic                      corrected
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic               [              31:0] scrub_period,
+    input  logic                                    init_done,
+    output logic                                    scrub_valid,
+    output logic                                    scrub_urgent,
+    output slot_t                                   scrub_slot,
+    input  logic                                    scrub_ready,
+    input  slot_t                                   admit_slot_i,
+    input  scrub_check_t                            check_i     [CFG.trees][STAGES],
+    input  slot_t                                   end_slot_i,
+    input  logic                                    hint_valid,
+    input  logic               [ery_pkg::ROW_W-1:0] hint_row,
+    output logic                                    event_valid,
+    output ery_pkg::elog_loc_t                      event_loc,
+    output logic                                    corrected
 );
 
   localparam int unsigned TREES = CFG.trees;
@@ -63,6 +65,11 @@ module ery_scrub #(
 
   logic               [        ROW_W-1:0] row_q;
   logic               [        ROW_W-1:0] next_row_q;
+  logic                                   hint_pending_q;
+  logic               [        ROW_W-1:0] hint_row_q;
+  logic                                   hint_read_q;
+  logic                                   hint_take;
+  logic               [        ROW_W-1:0] read_row;
 
   ery_pkg::token_t                        admit_token;
   logic                                   row_hit;
@@ -115,7 +122,7 @@ module ery_scrub #(
       due_q     <= 1'b0;
       overdue_q <= 1'b0;
     end else begin
-      if (read_sent) begin
+      if (read_sent && !hint_read_q) begin
         elapsed_q <= 32'd1;
       end else if (elapsed_q != '1) begin
         elapsed_q <= elapsed_q + 1'b1;
@@ -152,14 +159,35 @@ module ery_scrub #(
     end
   end
 
+  // lookup hints
+  // a key that met a correctable row names its index, which is scrubbed next, ahead of the walk and
+  // whatever SCRUB_PERIOD holds, so that one upset in a row that every key reads does not fail the
+  // lane's keys for a whole pass. a hint for the row of the scrub in progress is dropped.
+  assign hint_take = hint_valid && !hint_pending_q
+      && !((state_q != SCRUB_IDLE) && !(state_q == SCRUB_READ_REQ && !hint_read_q)
+           && (hint_row == row_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_pending_q <= 1'b0;
+      hint_row_q <= '0;
+    end else if (read_sent && hint_read_q) begin
+      hint_pending_q <= 1'b0;
+    end else if (hint_take) begin
+      hint_pending_q <= 1'b1;
+      hint_row_q <= hint_row;
+    end
+  end
+
   // requests towards admission
+  assign read_row = hint_read_q ? hint_row_q : next_row_q;
   assign read_out = '{
           found: 1'b0,
           tree: '0,
           level: '0,
           slot: '0,
           codeword: '0,
-          row: next_row_q
+          row: read_row
       };
 
   assign write_token = '{
@@ -179,8 +207,8 @@ module ery_scrub #(
     scrub_urgent = 1'b0;
     scrub_slot   = ery_pkg::make_scrub_rd_slot(read_out);
     if (state_q == SCRUB_READ_REQ) begin
-      scrub_valid  = (scrub_period != '0);
-      scrub_urgent = overdue_q;
+      scrub_valid  = hint_read_q || (scrub_period != '0);
+      scrub_urgent = hint_read_q || overdue_q;
     end else if (state_q == SCRUB_WRITE_REQ) begin
       scrub_valid  = !cancel_now;
       scrub_urgent = 1'b1;
@@ -258,25 +286,29 @@ module ery_scrub #(
   // sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= SCRUB_IDLE;
-      row_q      <= '0;
+      state_q <= SCRUB_IDLE;
+      row_q <= '0;
       next_row_q <= '0;
-      corrected  <= 1'b0;
+      hint_read_q <= 1'b0;
+      corrected <= 1'b0;
     end else begin
       corrected <= write_done;
       unique case (state_q)
         SCRUB_IDLE: begin
-          if (init_done && due_q && !any_pending) begin
+          if (init_done && !any_pending && (hint_pending_q || due_q)) begin
             state_q <= SCRUB_READ_REQ;
+            hint_read_q <= hint_pending_q;
           end
         end
         SCRUB_READ_REQ: begin
-          if (scrub_period == '0) begin
+          if (read_sent) begin
+            state_q <= SCRUB_READ;
+            row_q   <= read_row;
+            if (!hint_read_q) begin
+              next_row_q <= (next_row_q == ROW_LAST) ? '0 : next_row_q + 1'b1;
+            end
+          end else if (!hint_read_q && scrub_period == '0) begin
             state_q <= SCRUB_IDLE;
-          end else if (read_sent) begin
-            state_q    <= SCRUB_READ;
-            row_q      <= next_row_q;
-            next_row_q <= (next_row_q == ROW_LAST) ? '0 : next_row_q + 1'b1;
           end
         end
         SCRUB_READ: begin
@@ -429,7 +461,7 @@ module ery_scrub #(
   request_stable_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ
-          |=> (scrub_period == '0) || (scrub_valid && $stable(
+          |=> (scrub_period == '0 && !hint_read_q) || (scrub_valid && $stable(
       scrub_slot
   )));
 `endif
