@@ -51,6 +51,9 @@ class ArbiterBench:
         self.total = sum(len(client.bursts) for client in self.clients)
         self.finished = 0
         self.cycle = 0
+        # a slave that raises AWREADY only once the burst's data has been offered, as AXI4 allows
+        self.address_after_data = False
+        self.last_beats = 0
 
     async def start(self):
         dut = self.dut
@@ -84,7 +87,10 @@ class ArbiterBench:
         dut.client_wvalid.value = wvalid
         dut.client_wdata.value = wdata
         dut.client_wlast.value = wlast
-        dut.awready.value = int(self.rng.random() < 0.6)
+        awready = self.rng.random() < 0.6
+        if self.address_after_data:
+            awready = awready and (read(dut.wvalid) or self.last_beats > len(self.aw_order))
+        dut.awready.value = int(awready)
         dut.wready.value = int(self.rng.random() < 0.6)
         if self.b_pending and self.rng.random() < 0.5:
             dut.bvalid.value = 1
@@ -120,6 +126,7 @@ class ArbiterBench:
             self.b_pending.append(identity)
         if read(dut.wvalid) and read(dut.wready):
             self.w_seen.append((read(dut.wdata), read(dut.wlast)))
+            self.last_beats += read(dut.wlast)
         if read(dut.bvalid):
             if not read(dut.bready):
                 raise CheckError("bready low")
@@ -183,3 +190,14 @@ async def single_beats_take_turns(dut):
         if sorted(owners[position:position + 3]) != [0, 1, 2]:
             raise CheckError(f"bursts {position} to {position + 2} went to clients "
                              f"{owners[position:position + 3]}, not one each")
+
+
+@cocotb.test()
+async def data_never_waits_for_the_address(dut):
+    """A slave that raises AWREADY only after it has seen WVALID of the burst: the channel must offer
+    the data without waiting for AWREADY, or nothing moves."""
+    bench = ArbiterBench(dut, 23)
+    bench.address_after_data = True
+    await bench.start()
+    await bench.run()
+    bench.check_order()

@@ -310,12 +310,14 @@ class ExportBench:
         counts = self.flush["counts"][lane]
         self.flush["counts"][lane] = (counts[0] + packets, counts[1] + octets, counts[2] or error)
 
-    def open_flush(self, flow, lanes_apart):
+    def open_flush(self, flow, lanes_apart, first=None, lane_first=None):
         self.silent.add(flow)
-        first = self.cycle + 3
+        first = self.cycle + 3 if first is None else first
+        if lane_first is None:
+            lane_first = int(self.random.random() < 0.5)
         self.flush = {
             "flow": flow,
-            "arrival": [first, first + lanes_apart] if self.random.random() < 0.5 else [first + lanes_apart, first],
+            "arrival": [first, first + lanes_apart] if lane_first == 0 else [first + lanes_apart, first],
             "first": [None, None],
             "second": [None, None],
             "answer": [None, None],
@@ -488,3 +490,32 @@ async def sweep_pace_on_idle_lanes(dut):
     dut._log.info(f"{flows} flows swept in {cycles} cycles")
     if cycles > 5 * tb.flows // 2:
         raise CheckError(f"{flows} flows took {cycles} cycles, more than 2.5 cycles a flow")
+
+
+@cocotb.test()
+async def flush_opens_beside_sweep_actions(dut):
+    """The flush of F reaches the counters at every cycle from the sweep's first read of F to past the
+    record's ring index: a read taken in the opening cycle is an answer due, and a record that takes its
+    index in the opening cycle is waited for."""
+    tb = await bench(dut, 18)
+    tb.hit_rate = 0.5
+    cases = [(delay, apart, lane) for delay in range(1, 16) for apart, lane in ((0, 0), (1, 0), (1, 1))]
+    for delay, apart, lane in cases:
+        flow = tb.random.choice(tb.hot_flows)
+        read_cycle = None
+        for _ in range(20000):
+            await tb.step()
+            if any(accept == (0, 0, flow) for accept in tb.accepts):
+                read_cycle = tb.cycle
+                break
+        if read_cycle is None:
+            raise CheckError(f"the sweep never read flow {flow}")
+        tb.open_flush(flow, apart, first=read_cycle + delay, lane_first=lane)
+        for _ in range(5000):
+            await tb.step()
+            if tb.flush["done"]:
+                break
+        else:
+            raise CheckError(f"flush of flow {flow} opened {delay} cycles after its read never completed")
+    await tb.drain()
+    tb.check_totals()
