@@ -172,8 +172,8 @@ module ery_admit #(
   assign phase_o = phase_q;
 
   // token share ticks
-  // ticks fall at k*N + (k mod 2) from init_done on, so that the reserved slot alternates
-  // between even and odd cycles
+  // ticks fall at k*N + (k mod 2) for even N and at k*N for odd N, from init_done on, so that the
+  // reserved slot alternates between even and odd cycles
   assign tick = running && (share_count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,8 +182,12 @@ module ery_admit #(
       share_odd_q   <= 1'b0;
     end else if (running) begin
       if (tick) begin
-        share_count_q <= share_odd_q ? SHARE_W'(token_share) - SHARE_W'(2) : SHARE_W'(token_share);
-        share_odd_q   <= !share_odd_q;
+        if (token_share[0]) begin
+          share_count_q <= SHARE_W'(token_share) - SHARE_W'(1);
+        end else begin
+          share_count_q <= share_odd_q ? SHARE_W'(token_share) - SHARE_W'(2) : SHARE_W'(token_share);
+        end
+        share_odd_q <= !share_odd_q;
       end else begin
         share_count_q <= share_count_q - 1'b1;
       end

@@ -206,3 +206,19 @@ async def saved_credit_bound(dut):
     dut._log.info("after a full credit: %s", got)
     if got["keys"] + 1 + bench.cfg.max_batch < 7 * window / 8:
         raise CheckError(f"{got['keys']} keys in {window} cycles, below the bound with a saved credit")
+
+
+@cocotb.test()
+async def odd_token_share(dut):
+    """At an odd N the ticks still alternate parity, keys keep N-1 slots in N and both banks get gaps."""
+    bench = AdmitBench(dut, token_share=7, maint_share=2)
+    bench.scrub = bench.scrub_urgent = bench.gaps = True
+    await bench.start()
+    await bench.run(500)
+    window = 7000
+    got = await bench.measure(window)
+    dut._log.info("N=7: %s", got)
+    if got["keys"] + 1 < 6 * window / 7:
+        raise CheckError(f"N=7: {got['keys']} keys in {window} cycles")
+    if min(got.get("gaps0", 0), got.get("gaps1", 0)) < 50:
+        raise CheckError(f"N=7: gaps of one bank starve: {got}")
