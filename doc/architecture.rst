@@ -244,8 +244,10 @@ writer.
 A lane whose request has waited 16 cycles for a free read phase, for the sweep or for a flush's second
 clear, asks admission for a gap in that bank. While that gap is on its way the lane asks at once for a
 gap in the other bank, which the sweep needs next, so under saturated hits the sweep moves at the rate
-at which admission grants gaps, about 32 cycles a flow at N = 8 and M = 2. A bank is not asked for again
-until its last grant has had the statistics delay to reach it.
+at which admission grants gaps. A bank is not asked for again until its last grant has had the
+statistics delay to reach it, so at N = 8 and M = 2 a flow takes 32 cycles at the reduced size, where
+the delay (21 cycles) is shorter than the 32 cycles between opportunities of one parity, and 64 cycles
+at the full size, where it is 42.
 
 The completion writer, read-back (not built) and the export unit share the AXI4 write channel through a
 round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data

@@ -443,7 +443,7 @@ single token, as above, then to a statistics gap request whose bank parity match
 waiting scrub read or scrub write. Such a slot earns no token credit.
 
 A request that has waited past its limit also takes reserved slots ahead of tokens, at most one reserved
-slot in M (register ``MAINT_SHARE``, where 0 and 1 act as 2). Every M-th tick is a maintenance
+slot in M (register ``MAINT_SHARE``, 2 to 255). Every M-th tick is a maintenance
 opportunity, and successive opportunities serve even and odd slots in turn. At an opportunity, a waiting
 statistics request whose bank parity matches, or an overdue scrub, takes the tick's credit in place of
 the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
@@ -1105,6 +1105,17 @@ previous pass started. Clearing ``CTRL.enable`` lets the running pass finish. Wr
 ``SWEEP_PERIOD`` ends the running pass after the flow being read, and the next pass starts again at flow
 0. When the export ring is full the sweep waits and the counters keep counting.
 
+A bank serves a sweep read only in a read phase that no hit or flush uses. With free banks a pass takes
+about 2.5 cycles a flow. Under keys that hit in every slot of both lanes, every read waits for a gap that
+admission grants at a maintenance opportunity of the bank's parity, which comes every 2·N·M cycles
+(N and M from ``TOKEN_SHARE`` and ``MAINT_SHARE``), and a bank is asked again only once its last gap has
+had D + 2 cycles to reach it, where D = LAT − 3 is the delay from admission to the counters. A pass of F
+flows then takes about F · 2NM · ⌈(D + 2) / 2NM⌉ cycles, twice that while overdue scrubs take turns at
+the opportunities. At N = 8 and M = 2 that is 32 cycles a flow at the reduced size and 64 at the full
+size (4.2 M cycles, 7.3 ms, a pass). A record's sums saturate only after 2^32 − 1 packets of one flow
+between two of its reads, which takes 3.7 s at a hit in every cycle of both lanes, so ``SWEEP_PERIOD``
+is best kept below 2^31 cycles. Longer periods can give saturated records with the error set.
+
 The sums of a record stop at the largest value of their field (packets 32 bits, bytes 64 bits) and then
 set the error, as a flush sum does. The last-hit time of a record is the latest among the banks that
 counted a packet. Two times are compared on their difference, so the choice is right while the banks'
@@ -1161,6 +1172,14 @@ its read is neither checked nor logged, because the rewrite replaces the row.
 A flow index can be reused once its old counts are out. The host deletes the flow's rules and then issues
 a flow flush. The flush completion carries every count of the flow not yet exported, summed over both
 lanes, including any deltas the sweep had already read for the flow but not written.
+
+Because at most one fence or flush is open at a time, a flush holds back every command behind it for at
+least one trip through both lanes and the statistics units, about LAT + 20 cycles with both outputs
+ready, plus the write response of any export record issued before it opened. The write target of the
+requirements applies to streams of table writes (node, rule-slot, overflow and tree-map writes). A
+stream that alternates deletes and flushes runs at one flush per such trip, about 65 cycles at the full
+size with the outputs ready and no record outstanding, and about the host's write latency more when a
+record is outstanding.
 
 Scrubbing and the error log
 ---------------------------
@@ -1281,7 +1300,7 @@ doorbell, rings nothing.
      - MAINT_SHARE
      - RW
      - 8
-     - [7:0] M, values 0 and 1 are reserved
+     - [7:0] M, writes of a value outside 2 to 255 are ignored
    * - 0x020
      - LIVE_MASK0
      - RO
@@ -1517,7 +1536,8 @@ when it issues the request.
 
 The write channel carries one burst at a time. A burst's address and all of its data beats leave before
 the next burst's address, and completions, read-back data and export records take turns in round-robin
-order when more than one is waiting.
+order when more than one is waiting. The first ``wvalid`` of a burst never waits for ``awready``, so a
+slave may hold ``awready`` low until it sees the burst's data.
 
 Ordering
 --------
@@ -1605,8 +1625,10 @@ Export against flush
    record it is still gathering from the flow's banks, are added to the flush and their record is
    cancelled, and the sweep reads none of the flow's remaining banks in that pass. A record counts as
    issued once it has taken its ring index, a few cycles before its write starts. The flush completion
-   waits for the responses of every record issued before the flush opened, whatever their flow. No
-   export record with counts from before a flush is written after that flush's completion.
+   waits for the responses of every record issued before the flush opened, whatever their flow. In the
+   cycle the flush opens, a sweep read of the flow that a bank takes is an answer due to the flush, and
+   a record of the flow that takes its ring index counts as issued before the flush. No export record
+   with counts from before a flush is written after that flush's completion.
 
 Completions
    Completions are written in ring order, always. A fence, read or flush holds back the completions

@@ -315,7 +315,11 @@ module ery_regs #(
               token_share_q <= write_value[7:0];
             end
           end
-          REG_MAINT_SHARE: maint_share_q <= write_value[7:0];
+          REG_MAINT_SHARE: begin
+            if (write_value >= DATA_W'(TOKEN_SHARE_MIN) && write_value <= DATA_W'(TOKEN_SHARE_MAX)) begin
+              maint_share_q <= write_value[7:0];
+            end
+          end
           REG_CMD_BASE_LO: begin
             if (!ring_locked) cmd_base_lo_q <= write_value[DATA_W-1:BASE_LO_BITS];
           end
