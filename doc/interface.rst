@@ -426,8 +426,9 @@ one slot in N.
 
 Tokens are paced by a credit count:
 
-* one credit is earned at each tick, and ticks fall in cycles k·N + (k mod 2), k = 0, 1, 2 and so on,
-  so that the reserved slot alternates between even and odd cycles,
+* one credit is earned at each tick, and ticks fall in cycles k·N + (k mod 2) for an even N and k·N for
+  an odd N, k = 0, 1, 2 and so on, counted from ``init_done``, so that the reserved slot alternates
+  between even and odd cycles,
 * one credit is earned for every idle slot, in which neither a key nor a token nor a maintenance
   operation entered,
 * the count never exceeds the largest batch.
@@ -450,7 +451,7 @@ the tokens, and ``tready`` is held low for the next slot of that parity that doe
 batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
 its credit to the tokens. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
 slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
-are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B slots in any window
+are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B + 1 slots in any window
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
 token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
 seven keys in eight over a long run. A statistics request is granted within 4·M ticks, because it
@@ -1187,9 +1188,18 @@ Scrubbing and the error log
 Each lane has a scrubber that reads one row index in every table of the lane (levels, leaf slots, the
 root at index 0 and the overflow entry of that number) in a free or reserved slot. It walks the indices
 from 0 to the last row of the largest table (1,279 at full size, 31 at reduced size) and starts again.
-A scrub read is sent at least ``SCRUB_PERIOD`` cycles after the previous one, and only once the previous
-scrub has finished and every event of its read has reached the error log. A value of zero stops the
-scrubber after the scrub in progress.
+A walk read is sent at least ``SCRUB_PERIOD`` cycles after the previous walk read, and only once the
+previous scrub has finished and every event of its read has reached the error log. A value of zero stops
+the walk after the scrub in progress.
+
+A lookup that meets a correctable row also hands the row index of its event to its lane's scrubber,
+which scrubs that index next, ahead of the walk, whatever ``SCRUB_PERIOD`` holds. The request is overdue
+at once, and the walk position does not move. A hint for the index of the scrub in progress is dropped,
+and a later key that still meets the row gives a new one. While no other scrub is in progress, keys
+admitted later than 4·M·(N + 1) + 2·B + 2·LAT + 8 cycles after the first error result of a correctable
+row read the corrected row, where B is the largest batch. The bound covers two waits for a maintenance
+opportunity, each behind at most a batch, one trip of the scrub read through the lane and the latency
+of the first key behind the scrub write. A scrub already in progress adds its own duration.
 
 A scrub read checks each row in the slot cycle in which a key would read it and logs every failing row,
 correctable or not, as one event. It carries the first correctable row to the end of the lane: the root
@@ -1208,12 +1218,22 @@ walk (the lowest slot in a leaf row), with that row's class. An overflow error i
 tree has one, as the lowest failing entry.
 
 The log takes every event of every cycle, up to a lookup, a scrub and a statistics event from each lane
-and a read-back event. Events of one cycle at one location open or extend one entry together, and a new
-entry's repeat count is their number less one. New entries of one cycle are placed in the order lookup,
-scrub, statistics, read-back, lane 0 before lane 1. An entry keeps the timestamp of the cycle in which
-it was opened, two cycles after its first event reached the log. An event that reaches the log with a
-pop or later no longer finds the entry that the pop removes. ``ECC_UNCORRECTED`` counts every
-uncorrectable event as it reaches the log.
+and a read-back event. An event reaches the log in the cycle in which its source presents it at the
+log's input, called its arrival cycle below. The rules of the log are stated against that cycle:
+
+* Events are taken in arrival order. The new entries of one arrival cycle are placed by source (lookup,
+  scrub, statistics, read-back) and within a source lane 0 before lane 1, and when the log fills, the
+  later ones of that order are dropped.
+* A write to ``ELOG_POP`` accepted in cycle P removes the oldest entry for every event whose arrival
+  cycle is P + 1 or later. Such an event no longer finds that entry and can take its place, even when
+  the log was full. Events that arrived up to cycle P still extend the entry.
+* An entry keeps the timestamp of the cycle two cycles after the arrival of its first event.
+* Events of one arrival cycle at one location open or extend one entry together, and a new entry's
+  repeat count is their number less one. The present sources never present one location twice in a
+  cycle, because source and lane are part of it, so this rule only keeps the log correct for any set of
+  sources.
+* Repeats that arrive between software's read of ``ELOG_COUNT`` and its pop are not reported.
+  ``ECC_UNCORRECTED``, which counts every uncorrectable event in its arrival cycle, still counts them.
 
 .. list-table:: Error log location (``ELOG_LOC``)
    :header-rows: 1
@@ -1405,7 +1425,7 @@ doorbell, rings nothing.
      - SCRUB_PERIOD
      - RW
      - 0
-     - [31:0] cycles between scrub reads, 0 stops the scrubber
+     - [31:0] cycles between walk scrub reads, 0 stops the walk
    * - 0x0C4
      - SWEEP_PERIOD
      - RW
