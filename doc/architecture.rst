@@ -115,8 +115,11 @@ if it is still empty, so the find rides the slot chain to the end of the lane wi
 of its own. The reports' error bits gather in the scrubber in one vector of stage, tree and slot, which
 drains one event per cycle into the error log.
 
-The scrubber (``ery_scrub``, one per lane) paces reads with ``SCRUB_PERIOD``, asks admission for a free
-slot and marks the request overdue after another period. When its read reaches the end of the lane with
+The scrubber (``ery_scrub``, one per lane) paces its walk with ``SCRUB_PERIOD``, asks admission for a
+free slot and marks the request overdue after another period. The merger's correctable lookup events
+also reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read,
+without moving the walk, so that an upset in a root or an upper level fails the lane's keys only for
+about two maintenance waits and a lane trip. When its read reaches the end of the lane with
 a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a scrub write
 slot, which is always overdue. From the cycle after the scrub read leaves admission until the cycle in
 which the scrub write would leave it, every writing token on the lane's slot output is compared with the
