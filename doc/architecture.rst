@@ -129,8 +129,9 @@ write carries the token layout and is written by the stages exactly as a node or
 is not counted, stamped or sent to the command processor.
 
 The overflow table has no check position yet. Its entries are flops in the lane's first stage, and a
-700-bit codeword does not fit the slot payload, so its scrub check is planned to report at position 0
-and to keep its own correction beside the table, applied when the scrub write slot passes.
+700-bit codeword does not fit the slot payload, so its scrub check is planned to report at position 0,
+ahead of the root, and to keep its own correction beside the table, applied when a scrub write slot that
+names the overflow passes. A scrub then corrects either the overflow entry or one tree row, never both.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
 an update stage. The compare stage folds equal events of one cycle into one with a weight, and compares

@@ -1202,9 +1202,10 @@ opportunity, each behind at most a batch, one trip of the scrub read through the
 of the first key behind the scrub write. A scrub already in progress adds its own duration.
 
 A scrub read checks each row in the slot cycle in which a key would read it and logs every failing row,
-correctable or not, as one event. It carries the first correctable row to the end of the lane: the root
-first, then the levels in order and the leaf last, the lowest tree within a level and the lowest slot
-within a leaf row. The scrubber then decodes that codeword and encodes its data again, and a scrub write
+correctable or not, as one event. It carries the first correctable row to the end of the lane: the
+overflow entry first, then the root, the levels in order and the leaf last, the lowest tree within a
+level and the lowest slot within a leaf row. One scrub corrects at most one row, so other correctable
+rows at the same index wait for the next scrub of that index. The scrubber then decodes that codeword and encodes its data again, and a scrub write
 slot writes the whole codeword back, so that a flipped check bit is mended as well. ``ECC_CORRECTED``
 counts one when the scrub write leaves the lane. One scrub is outstanding per lane. Scrubbing never
 changes a key's result, except that keys behind a scrub write read the corrected row.
