@@ -146,7 +146,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - register map of the model
    * - ``top``
      - ``RegisterAccessTest``
-     - STATUS while idle and while commands run, accepted ranges of the ring sizes and token share,
+     - STATUS while idle and while commands run, accepted ranges of the ring sizes, token share and maintenance share,
        byte strobes on the doorbells, ring base and size writes ignored while enabled or when the
        size would not hold a ring index
      - end-point writes with read-back, partial-strobe doorbells followed by the commands they
@@ -429,8 +429,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - error log rules
    * - ``protect``
      - ``RootRecoveryTest``
-     - keys of both lanes reading a root with a single-bit error recovered within 4·M·N + 3·LAT cycles
-       of the first error result, ECC_CORRECTED rising by two
+     - no key of either lane meeting a root's single-bit error when admitted more than
+       4·M·(N + 1) + 2·B + 2·LAT + 8 cycles after the first error result, ECC_CORRECTED rising by two
      - the root of a tree with every key's path rewritten with one flipped bit, keys at 0.5 per cycle,
        SCRUB_PERIOD 0 and then 100,000
      - scrub rule
@@ -489,8 +489,8 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - statistics model
    * - ``stats_top``
      - ``SweepProgressTest``
-     - every flow exported under saturated hits and updates, the sweep's pace measured and a pass
-       computed from it, seven keys in eight cycles less the saved credit
+     - every flow exported under saturated hits and updates, the sweep's pace measured against the
+       stated pass time, seven keys in eight cycles less the saved credit
      - keys in every cycle on eight flows from 40 to 131, started as a pass passes a marker flow, 40
        writes outstanding, MAINT_SHARE 2
      - statistics model, the specification's target

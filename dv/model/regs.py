@@ -39,6 +39,7 @@ BASE_MASK = 0xFFFFF000
 # inclusive range of values that a write may set; writes outside it are ignored
 WRITE_RANGES = {
     TOKEN_SHARE: (2, 255),
+    MAINT_SHARE: (2, 255),
     CMD_SIZE: (6, 16),
     CPL_SIZE: (8, 16),
 }

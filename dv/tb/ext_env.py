@@ -85,6 +85,7 @@ class ExtScoreboard(Scoreboard):
                     self.fail(f"{where} gave {got}, but its rows were already read corrected in this lane")
                 for row in single:
                     self.first_error.setdefault(row, record.accepted)
+                    self.last_error[row] = record.accepted
             elif got == fixed:
                 for row in single - self.corrected:
                     self.first_fixed[row] = record.accepted
@@ -190,6 +191,7 @@ class ExtEnv(EryEnv):
             board.corrected = set()
             board.fixed_results = 0
             board.first_error = {}
+            board.last_error = {}
             board.first_fixed = {}
         self.export = self.bench.add(ExportRing(self.bench, self.regs, self.mem))
         self.writes = self.bench.add(WriteChannelMonitor(self.bench, self.export))
@@ -214,6 +216,7 @@ class ExtEnv(EryEnv):
         for board in self.scoreboards:
             board.corrected = set()
             board.first_error = {}
+            board.last_error = {}
             board.first_fixed = {}
 
     def check_lane1_idle(self):

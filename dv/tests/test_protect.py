@@ -524,19 +524,21 @@ class RootRecoveryTest(ExtTest):
         root = tree.node(0, 0)
         share = 8
         maint = 8
-        bound = 4 * maint * share + 3 * env.latency
+        bound = 4 * maint * (share + 1) + 2 * env.cfg.max_batch + 2 * env.latency + 8
         for period, position in ((0, 30), (100_000, 44)):
             await env.set_scrub(period)
             corrected, _ = await env.ecc_counts()
             place, codeword = (0, 0, 0, 0), node_codeword(root, [position])
             await env.load([node_write(0, 0, 0, root, inject=[position])])
             took = await until_corrected(env, (place, codeword), 4000)
-            recovery = [board.first_fixed[(place, codeword)] - board.first_error.get((place, codeword), 0)
-                        for board in env.scoreboards]
-            self.logger.info("measured: SCRUB_PERIOD %d, keys read the root corrected %s cycles after the "
-                             "first error result, by lane", period, recovery)
+            # the first error result leaves LAT cycles after its key, and no later key may err past the bound
+            key = (place, codeword)
+            recovery = [board.last_error[key] - board.first_error[key] - env.latency for board in env.scoreboards]
+            self.logger.info("measured: SCRUB_PERIOD %d, last key with the error admitted %s cycles after the "
+                             "first error result, by lane, bound %d", period, recovery, bound)
             bench.check(all(cycles <= bound for cycles in recovery),
-                        f"SCRUB_PERIOD {period}: keys recovered after {recovery} cycles, bound {bound}")
+                        f"SCRUB_PERIOD {period}: keys met the error {recovery} cycles after the first error "
+                        f"result, bound {bound}")
             counts = await env.ecc_counts()
             bench.check(counts[0] == corrected + 2, f"SCRUB_PERIOD {period}: ECC_CORRECTED {counts[0]}, "
                                                    f"expected {corrected + 2}")

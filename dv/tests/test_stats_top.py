@@ -1,9 +1,11 @@
+import math
 import random
 
 import pyuvm
 
 from dv.gen.keys import key_in_rule
 from dv.model import Key, Lengths, Rule, flush, slot_write
+from dv.model.config import FULL
 from dv.model.regs import IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS
 from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, flush_positions
 from dv.tb.axil import RegAccess
@@ -13,9 +15,18 @@ from dv.model.secded import Secded
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, counter_banks, sample_sweep
 
 CLOCK_HZ = 575e6
+SWEEP_SHARE = 8
+SWEEP_MAINT = 2
 COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
 SPREAD = [40 + 13 * index for index in range(8)]
+
+
+# the sweep's pace under saturated hits: each bank waits for a maintenance opportunity of its parity
+# that comes after its previous gap has reached the counters, the statistics delay (LAT - 3) plus two
+def sweep_cycles_per_flow(latency):
+    period = 2 * SWEEP_SHARE * SWEEP_MAINT
+    return period * math.ceil((latency - 3 + 2) / period)
 
 
 def push_keys(env, lane, rules, count, rng):
@@ -336,7 +347,7 @@ class SweepProgressTest(ExtTest):
 
     async def scenario(self, env):
         bench = env.bench
-        await env.setup(sweep=1, maint=2)
+        await env.setup(sweep=1, maint=SWEEP_MAINT)
         tree = PortTree(0, base_row=4)
         await env.install(tree, [1] + SPREAD)
         writes = SpareWrites(env)
@@ -362,11 +373,15 @@ class SweepProgressTest(ExtTest):
                          ", ".join(f"{flow} {first[flow] - start}" for flow in order))
         bench.check(order == sorted(order), f"records came in the flow order {order}, not ascending")
         per_flow = (first[order[-1]] - first[order[0]]) / (order[-1] - order[0])
+        stated = sweep_cycles_per_flow(env.latency)
+        full = sweep_cycles_per_flow(FULL.latency) * FULL.flows
         self.logger.info("measured: the sweep takes %.1f cycles a flow under saturated hits and updates with "
-                         "MAINT_SHARE 2 (flows %d to %d), so a pass takes %d cycles at the reduced size (%d "
-                         "flows) and %d cycles, %.2f ms at 575 MHz, at the full size (65,536 flows); keys per "
-                         "cycle %s", per_flow, order[0], order[-1], per_flow * env.cfg.flows, env.cfg.flows,
-                         per_flow * 65536, per_flow * 65536 / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
+                         "MAINT_SHARE 2 (flows %d to %d, %d stated), so a pass takes %d cycles at the reduced "
+                         "size (%d flows); the full size takes %d cycles a flow by the same rule, %d cycles "
+                         "(%.2f ms at 575 MHz) a pass; keys per cycle %s", per_flow, order[0], order[-1], stated,
+                         per_flow * env.cfg.flows, env.cfg.flows, sweep_cycles_per_flow(FULL.latency), full,
+                         full / CLOCK_HZ * 1e3, [round(k / window, 4) for k in keys])
+        bench.check(per_flow <= stated + 1, f"{per_flow:.1f} cycles a flow, the stated pace is {stated}")
         await env.wait_commands(limit=20_000)
         await env.final_drain(slack=64)
         for lane, count in enumerate(keys):
