@@ -146,9 +146,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - register map of the model
    * - ``top``
      - ``RegisterAccessTest``
-     - STATUS while idle and while commands run, accepted ranges of the ring sizes, token share and maintenance share,
-       byte strobes on the doorbells, ring base and size writes ignored while enabled or when the
-       size would not hold a ring index
+     - STATUS while idle and while commands run, accepted ranges of the ring sizes, token share and
+       maintenance share, byte strobes on the doorbells, ring base and size writes ignored while
+       enabled or when the size would not hold a ring index
      - end-point writes with read-back, partial-strobe doorbells followed by the commands they
        release, base and size writes with and without enable
      - register map of the model and the interface specification
