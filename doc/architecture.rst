@@ -134,9 +134,9 @@ ahead of the root, and to keep its own correction beside the table, applied when
 names the overflow passes. A scrub then corrects either the overflow entry or one tree row, never both.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
-an update stage. The compare stage folds equal events of one cycle into one with a weight, and compares
-each with the 16 entries and with the events in the update stage, whose entries are written only at the
-end of that cycle. The update stage merges an event into its entry, or places it after the other new
+an update stage. The compare stage compares each event with the 16 entries and with the events in the
+update stage, whose entries are written only at the end of that cycle. Each source of each lane has its
+own input, so the events of one cycle never share a location, which an assertion checks. The update stage merges an event into its entry, or places it after the other new
 events of the cycle, or drops and counts it when the log is full. A pop masks the oldest entry in the
 compare stage at once and removes it in the next cycle, so no event lands in an entry that has gone.
 

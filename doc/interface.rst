@@ -1229,10 +1229,8 @@ log's input, called its arrival cycle below. The rules of the log are stated aga
   cycle is P + 1 or later. Such an event no longer finds that entry and can take its place, even when
   the log was full. Events that arrived up to cycle P still extend the entry.
 * An entry keeps the timestamp of the cycle two cycles after the arrival of its first event.
-* Events of one arrival cycle at one location open or extend one entry together, and a new entry's
-  repeat count is their number less one. The present sources never present one location twice in a
-  cycle, because source and lane are part of it, so this rule only keeps the log correct for any set of
-  sources.
+* A new entry's repeat count is zero. No two events of one arrival cycle share a location, because
+  source and lane are part of it and each source of each lane has its own input.
 * Repeats that arrive between software's read of ``ELOG_COUNT`` and its pop are not reported.
   ``ECC_UNCORRECTED``, which counts every uncorrectable event in its arrival cycle, still counts them.
 

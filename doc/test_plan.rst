@@ -524,8 +524,9 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
      - ``FlushSweepTieTest``
      - the counter invariant, and records and flushes on both sides of the boundary, for flushes that
        open in the cycles in which the sweep reads the flow and issues its record
-     - a FLUSH of a hit flow doorbelled 44 to 70 cycles, in steps of two, before the flow's record is
-       due, with passes timed from the record of the pass before
+     - a FLUSH of a hit flow doorbelled before the flow's record is due, at offsets 8 cycles apart until
+       the flush takes the pass's counts and then cycle by cycle across that step, with passes timed
+       from the record of the pass before
      - statistics model
    * - ``stats_top``
      - ``CounterPoisonTest``
@@ -704,7 +705,7 @@ the leaf stage drives one slot per cycle and checks each key's tree result four 
    * - ``err_log``
      - ``repeats_merge_and_order_holds``
      - one entry per location in order of arrival, exact repeat counts, ECC counts and the event pulse
-     - events of ten locations on random ports, several per cycle
+     - events of ten locations, each on the input of its source and lane, several per cycle
      - log model of the test, events in order of arrival
    * - ``err_log``
      - ``full_log_drops_and_counts``

@@ -20,7 +20,6 @@ module ery_err_log #(
   localparam int unsigned COUNT_W = 16;
 
   typedef logic [INDEX_W-1:0] index_t;
-  typedef logic [WEIGHT_W-1:0] weight_t;
 
   // entries
   elog_loc_t                entry_loc_q       [DEPTH];
@@ -38,13 +37,10 @@ module ery_err_log #(
   elog_loc_t                in_loc_q          [PORTS];
 
   // compare stage
-  logic      [   PORTS-1:0] first_of_loc;
-  weight_t                  weight            [PORTS];
   logic      [   DEPTH-1:0] entry_match       [PORTS];
   logic      [   PORTS-1:0] pipe_match        [PORTS];
 
   logic      [   PORTS-1:0] cmp_valid_q;
-  weight_t                  cmp_weight_q      [PORTS];
   elog_loc_t                cmp_loc_q         [PORTS];
   logic      [   DEPTH-1:0] cmp_entry_match_q [PORTS];
   logic      [   PORTS-1:0] cmp_pipe_match_q  [PORTS];
@@ -66,12 +62,10 @@ module ery_err_log #(
   index_t                   slot_index        [PORTS];
   logic      [         4:0] space;
   logic      [WEIGHT_W-1:0] stored_total;
-  logic      [         7:0] drop_weight;
+  logic      [WEIGHT_W-1:0] drop_total;
   logic      [   DEPTH-1:0] allocate;
   logic      [   DEPTH-1:0] bump;
-  logic      [ COUNT_W-1:0] bump_by           [DEPTH];
   elog_loc_t                allocate_loc      [DEPTH];
-  weight_t                  allocate_weight   [DEPTH];
 
   logic      [WEIGHT_W-1:0] uncorrectable_in;
   logic      [WEIGHT_W-1:0] uncorrectable_q;
@@ -102,9 +96,9 @@ module ery_err_log #(
   end
 
   // compare
-  // events of one cycle at one location fold into the lowest port with a weight. each event is
-  // compared with the entries and with the events in the update stage, whose entries are written
-  // only at the end of this cycle.
+  // each event is compared with the entries and with the events in the update stage, whose
+  // entries are written only at the end of this cycle. the sources differ in source or lane, so
+  // the events of one cycle never share a location.
   // a pop takes effect on the compares at once and on the entries one cycle later, so that an
   // event already past its compare never lands in an entry that has just been removed
   assign head_onehot = DEPTH'(1) << head_q;
@@ -112,14 +106,6 @@ module ery_err_log #(
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      first_of_loc[port] = in_valid_q[port];
-      weight[port] = '0;
-      for (int unsigned other = 0; other < PORTS; other++) begin
-        if (in_valid_q[other] && in_loc_q[other] == in_loc_q[port]) begin
-          if (other < port) first_of_loc[port] = 1'b0;
-          if (other >= port) weight[port] = weight[port] + 1'b1;
-        end
-      end
       for (int unsigned entry = 0; entry < DEPTH; entry++) begin
         entry_match[port][entry] = entry_valid_q[entry] && !leaving[entry]
             && (entry_loc_q[entry] == in_loc_q[port]);
@@ -134,13 +120,12 @@ module ery_err_log #(
     if (!rst_n) begin
       cmp_valid_q <= '0;
     end else begin
-      cmp_valid_q <= first_of_loc;
+      cmp_valid_q <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      cmp_weight_q[port] <= weight[port];
       cmp_loc_q[port] <= in_loc_q[port];
       cmp_entry_match_q[port] <= entry_match[port];
       cmp_pipe_match_q[port] <= pipe_match[port];
@@ -177,7 +162,7 @@ module ery_err_log #(
 
   always_comb begin
     stored_total = '0;
-    drop_weight  = '0;
+    drop_total   = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       rank[port] = stored_total;
       stored[port] = fresh[port] && (5'(rank[port]) < space);
@@ -186,7 +171,7 @@ module ery_err_log #(
         stored_total = stored_total + 1'b1;
       end
       if (fresh[port] && !stored[port]) begin
-        drop_weight = drop_weight + 8'(cmp_weight_q[port]);
+        drop_total = drop_total + 1'b1;
       end
     end
   end
@@ -203,18 +188,14 @@ module ery_err_log #(
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       allocate[entry] = 1'b0;
       bump[entry] = 1'b0;
-      bump_by[entry] = '0;
       allocate_loc[entry] = '0;
-      allocate_weight[entry] = '0;
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (stored[port] && slot_index[port] == index_t'(entry)) begin
           allocate[entry] = 1'b1;
           allocate_loc[entry] = allocate_loc[entry] | cmp_loc_q[port];
-          allocate_weight[entry] = allocate_weight[entry] | cmp_weight_q[port];
         end
         if (merges[port] && target[port] == index_t'(entry)) begin
           bump[entry] = 1'b1;
-          bump_by[entry] = bump_by[entry] | COUNT_W'(cmp_weight_q[port]);
         end
       end
     end
@@ -247,10 +228,10 @@ module ery_err_log #(
     for (int unsigned entry = 0; entry < DEPTH; entry++) begin
       if (allocate[entry]) begin
         entry_loc_q[entry]   <= allocate_loc[entry];
-        entry_count_q[entry] <= COUNT_W'(allocate_weight[entry]) - 1'b1;
+        entry_count_q[entry] <= '0;
         entry_time_q[entry]  <= timestamp;
       end else if (bump[entry]) begin
-        entry_count_q[entry] <= saturating_add(entry_count_q[entry], bump_by[entry]);
+        entry_count_q[entry] <= saturating_add(entry_count_q[entry], COUNT_W'(1));
       end
     end
   end
@@ -276,10 +257,10 @@ module ery_err_log #(
     end else begin
       uncorrectable_q <= uncorrectable_in;
       corrected_q <= 2'(corrected);
-      dropped_q <= saturating_add(dropped_q, COUNT_W'(drop_weight));
+      dropped_q <= saturating_add(dropped_q, COUNT_W'(drop_total));
       ecc_corrected_q <= ecc_corrected_q + 32'(corrected_q[0]) + 32'(corrected_q[1]);
       ecc_uncorrected_q <= ecc_uncorrected_q + 32'(uncorrectable_q);
-      irq_q <= (|stored) || (drop_weight != '0);
+      irq_q <= (|stored) || (drop_total != '0);
     end
   end
 
@@ -313,6 +294,22 @@ module ery_err_log #(
   endfunction
 
 `ifndef SYNTHESIS
+  logic same_cycle_repeat;
+
+  always_comb begin
+    same_cycle_repeat = 1'b0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned other = port + 1; other < PORTS; other++) begin
+        if (in_valid_q[port] && in_valid_q[other] && in_loc_q[port] == in_loc_q[other]) begin
+          same_cycle_repeat = 1'b1;
+        end
+      end
+    end
+  end
+
+  sources_never_share_a_location :
+  assert property (@(posedge clk) disable iff (!rst_n) !same_cycle_repeat);
+
   held_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= 5'(DEPTH));
 

@@ -610,7 +610,7 @@ class FlushSweepTieTest(ExtTest):
     """FLUSH of a flow timed against the sweep's visit to it, over a range of offsets one step apart, so
     that the flush opens in the cycles where the sweep reads the flow's banks and issues its record."""
 
-    budget = 70_000
+    budget = 120_000
 
     async def scenario(self, env):
         bench = env.bench
@@ -623,9 +623,9 @@ class FlushSweepTieTest(ExtTest):
         await bench.wait_until(lambda: record_count(env, flow) >= 2, 4 * period, "two passes of the sweep")
         arrivals = [cycle for cycle, record in env.export.records if record.flow == flow]
         interval = arrivals[-1] - arrivals[-2]
-        offsets = list(range(44, 72, 2))
         outcomes = []
-        for offset in offsets:
+
+        async def attempt(offset):
             last = max(cycle for cycle, record in env.export.records if record.flow == flow)
             due = last + interval - offset
             if due <= bench.cycle:
@@ -639,6 +639,17 @@ class FlushSweepTieTest(ExtTest):
             await bench.wait_until(lambda: max(cycle for cycle, record in env.export.records
                                                if record.flow == flow) > due, 2 * interval,
                                    "the next record of the flow")
+            return written
+
+        # coarse steps until the flush takes the pass's counts, then single cycles across that step
+        flip = None
+        for offset in range(40, 200, 8):
+            if not await attempt(offset):
+                flip = offset
+                break
+        bench.check(flip is not None, f"no flush offset took the pass's counts: {outcomes}")
+        for offset in range(flip - 12, flip + 6):
+            await attempt(offset)
         self.logger.info("sweep passes %d cycles apart; by offset before the record's expected arrival, what "
                          "carried the pass's counts and the flush's packets: %s", interval, outcomes)
         kinds = {kind for _, kind, _ in outcomes}

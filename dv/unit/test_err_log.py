@@ -7,7 +7,6 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from dv.model.elog import LOG_ENTRIES, Location
 from dv.unit.common import CheckError, read, reset, start_clock
 
-PORTS = 7
 COUNT_MAX = 0xFFFF
 # the log takes an event two cycles after the edge that samples it, and a pop one cycle after
 EVENT_DELAY = 2
@@ -142,6 +141,19 @@ class LogBench:
             await self.step()
 
 
+def port_of(location):
+    """Each port carries one source of one lane, as the block wires them, and read-back last."""
+    return 6 if location.source == 2 else (0, 2, None, 4)[location.source] + location.lane
+
+
+def pick(rng, pool, rate):
+    events = {}
+    for location in rng.sample(pool, len(pool)):
+        if rng.random() < rate:
+            events.setdefault(port_of(location), location)
+    return events
+
+
 def location_pool(rng, count):
     pool = set()
     while len(pool) < count:
@@ -152,14 +164,13 @@ def location_pool(rng, count):
 
 @cocotb.test()
 async def repeats_merge_and_order_holds(dut):
-    """Events of a few locations in every port merge into one entry each, oldest first, with exact counts."""
+    """Events of a few locations on their ports merge into one entry each, oldest first, with exact counts."""
     bench = LogBench(dut)
     await bench.start()
     rng = random.Random(21)
     pool = location_pool(rng, 10)
     for _ in range(600):
-        events = {port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.4}
-        await bench.step(events, corrected=rng.randrange(4))
+        await bench.step(pick(rng, pool, 0.3), corrected=rng.randrange(4))
     await bench.drain()
     if read(dut.entries) != 10 or read(dut.dropped) != 0:
         raise CheckError(f"{read(dut.entries)} entries and {read(dut.dropped)} drops for 10 locations")
@@ -173,8 +184,7 @@ async def full_log_drops_and_counts(dut):
     rng = random.Random(22)
     pool = location_pool(rng, 40)
     for _ in range(400):
-        events = {port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.5}
-        await bench.step(events)
+        await bench.step(pick(rng, pool, 0.2))
     await bench.drain()
     if read(dut.dropped) == 0:
         raise CheckError("no event was dropped with 40 locations")
@@ -191,12 +201,11 @@ async def pops_against_traffic(dut):
     for cycle in range(3000):
         hot = list(bench.model.entries)[:2]
         events = {}
-        for port in range(PORTS):
-            pick = rng.random()
-            if pick < 0.25 and hot:
-                events[port] = rng.choice(hot)
-            elif pick < 0.45:
-                events[port] = rng.choice(pool)
+        for location in hot:
+            if rng.random() < 0.5:
+                events[port_of(location)] = location
+        for port, location in pick(rng, pool, 0.1).items():
+            events.setdefault(port, location)
         burst = cycle % 200 > 190
         popped = await bench.step(events, pop=burst or rng.random() < 0.15)
         pops += int(popped)
@@ -214,13 +223,13 @@ async def hot_location_after_full(dut):
     rng = random.Random(24)
     pool = location_pool(rng, 17)
     for location in pool[:16]:
-        await bench.step({rng.randrange(PORTS): location})
+        await bench.step({port_of(location): location})
     hot = pool[16]
     for _ in range(20):
-        await bench.step({0: hot, 3: hot})
-    await bench.step({0: hot}, pop=True)
+        await bench.step({port_of(hot): hot})
+    await bench.step({port_of(hot): hot}, pop=True)
     for _ in range(20):
-        await bench.step({0: hot, 6: hot})
+        await bench.step({port_of(hot): hot})
     await bench.drain()
     if hot not in bench.model.entries:
         raise CheckError("the model did not take the hot location")
@@ -234,7 +243,7 @@ async def reset_clears_everything(dut):
     rng = random.Random(25)
     pool = location_pool(rng, 30)
     for _ in range(100):
-        await bench.step({port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.5}, corrected=3)
+        await bench.step(pick(rng, pool, 0.3), corrected=3)
     await FallingEdge(dut.clk)
     bench.idle()
     await reset(dut)
@@ -249,5 +258,5 @@ async def reset_clears_everything(dut):
         if read(getattr(dut, name)) != 0:
             raise CheckError(f"{name} is {read(getattr(dut, name))} after reset")
     for _ in range(100):
-        await bench.step({port: rng.choice(pool) for port in range(PORTS) if rng.random() < 0.3}, corrected=1)
+        await bench.step(pick(rng, pool, 0.2), corrected=1)
     await bench.drain()
