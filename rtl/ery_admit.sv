@@ -199,7 +199,7 @@ module ery_admit #(
   // parities. an overdue scrub takes an opportunity of either parity, a statistics gap only one
   // of its bank's parity. a taken opportunity spends the tick's credit on a reserved slot of
   // that parity, otherwise the credit goes to tokens as usual.
-  assign maint_every = (maint_share < 8'd2) ? SHARE_W'(2) : SHARE_W'(maint_share);
+  assign maint_every = SHARE_W'(maint_share);
   assign opportunity = tick && (maint_ticks_q >= maint_every - 1'b1);
   assign scrub_eligible = scrub_valid && scrub_urgent;
   assign gap_eligible = gap_req && (gap_bank == opportunity_parity_q);
@@ -457,6 +457,9 @@ module ery_admit #(
 
   token_share_legal :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> token_share >= 8'd2);
+
+  maint_share_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> maint_share >= 8'd2);
 `endif
 
 endmodule
