@@ -91,6 +91,55 @@ and the registered credit return to ``tready``. An output stall of s cycles ther
 admission slots and never leaves a queue in the result buffer, so every key keeps the fixed latency.
 Tokens need no result credit and keep moving while the output is stalled.
 
+Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a
+statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
+every M-th tick (M is the maintenance share register), and admission then reserves the next slot of the
+parity it needs, outside any batch. The opportunities alternate between the two parities, so neither
+statistics bank can be starved by keys and tokens that fall on the other. Admission's own phase bit
+toggles in every cycle from reset and is given to the statistics units.
+
+Memory protection
+-----------------
+
+Every stage checks the SECDED code of each row it reads, for keys and for scrub reads alike. A key's
+first failing row travels in its walk state with its class (``err_uncorrectable``) to the merger, which
+reports it to the error log.
+
+A scrub read is a slot whose payload holds a row index. Each tree stage reads that index in the cycle in
+which it would serve a key and reports its check to the lane: the root one cycle later, the SRAM levels
+two cycles later and the leaf three cycles later. The leaf holds all eight codewords of the row for one
+cycle until the full syndrome is known, because choosing the slot in the read cycle would lengthen the
+stage's worst path, which runs from the RAM output into the partial syndromes. At each report the lane
+writes the first correctable codeword, with its tree, level and slot, into the scrub read's own payload
+if it is still empty, so the find rides the slot chain to the end of the lane without a register chain
+of its own. The reports' error bits gather in the scrubber in one vector of stage, tree and slot, which
+drains one event per cycle into the error log.
+
+The scrubber (``ery_scrub``, one per lane) paces its walk with ``SCRUB_PERIOD``, asks admission for a
+free slot and marks the request overdue after another period. The merger's correctable lookup events
+also reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read,
+without moving the walk, so that an upset in a root or an upper level fails the lane's keys only for
+about two maintenance waits and a lane trip. When its read reaches the end of the lane with
+a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a scrub write
+slot, which is always overdue. From the cycle after the scrub read leaves admission until the cycle in
+which the scrub write would leave it, every writing token on the lane's slot output is compared with the
+row index, and a match drops the correction. The comparison in the last cycle acts on the request
+itself, so a token on the slot output in the same cycle as the grant decision cancels it. The scrub
+write carries the token layout and is written by the stages exactly as a node or rule-slot token, but it
+is not counted, stamped or sent to the command processor.
+
+The overflow table has no check position yet. Its entries are flops in the lane's first stage, and a
+700-bit codeword does not fit the slot payload, so its scrub check is planned to report at position 0,
+ahead of the root, and to keep its own correction beside the table, applied when a scrub write slot that
+names the overflow passes. A scrub then corrects either the overflow entry or one tree row, never both.
+
+The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
+an update stage. The compare stage compares each event with the 16 entries and with the events in the
+update stage, whose entries are written only at the end of that cycle. Each source of each lane has its
+own input, so the events of one cycle never share a location, which an assertion checks. The update stage merges an event into its entry, or places it after the other new
+events of the cycle, or drops and counts it when the log is full. A pop masks the oldest entry in the
+compare stage at once and removes it in the next cycle, so no event lands in an entry that has gone.
+
 Merger
 ------
 
@@ -108,6 +157,106 @@ once as many results have been accepted, or in the next cycle when the count is 
 one-cycle pulse per lane to the completion writer with the token's op and completion tag. Because the
 command processor keeps at most one fence or flush open, one counter per lane is enough, and an
 assertion checks that a second one never arrives while one waits. Other tokens are not released.
+
+Flow statistics
+---------------
+
+Each lane has its own statistics unit (``ery_stats``) with two single-port counter banks, each holding a
+row for every flow. Admission keeps a one-bit phase that toggles in every cycle, and a slot that leaves
+admission with phase p is counted in bank p. The merger hands each slot's operation (a hit with its flow
+and frame length, or a flush) to the unit a fixed number of cycles later, so the unit knows the bank of
+every arriving operation from the current phase. A bank reads only in the cycles of its own phase and
+writes only in the other bank's phase, so each bank takes one read-modify-write every two cycles and the
+two banks together keep up with a slot in every cycle.
+
+Both banks share one pipeline, which carries the bank with each operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - select the slot's operation, a waiting flush clear or a sweep request
+   * - t+1
+     - bank read
+   * - t+2
+     - read data capture
+   * - t+3
+     - SECDED check and correction, forwarding match
+   * - t+4
+     - forwarding select, 32-bit adds of packets and the low half of bytes, increment of the upper half
+   * - t+5
+     - carry select for the upper half, saturation, error bit, check bits
+   * - t+6
+     - bank write, sweep response
+   * - t+6, t+7
+     - for the second clear of a flush, sum of the two banks, response at t+8
+
+Reads of one bank come two cycles apart and a write lands five cycles after its read. An operation
+therefore reads stale data when either of the two earlier operations of its bank touched the same flow.
+The unit keeps the row being written and the one written two cycles before, and the add takes the younger
+matching one in place of the read data. A clear takes the forwarded value as a hit does. A read that was
+forwarded is not checked, since the write in flight replaces the row.
+
+A sweep read-and-clear enters in a read phase of its bank that holds no hit or flush. A flush clears the
+flow in its own bank in its slot, and the other bank at that bank's next read phase without a hit or
+flush. A hit on the flushed flow in that bank before then carries the clear with it, returning the old
+counts to the flush and restarting the row with its own increment, so hits behind the flush count towards
+the next use. While the second clear waits, the unit asks the export unit for a gap in that bank, and
+the clear has priority over the sweep in it.
+
+Each bank is built from parts of up to 2,048 rows (32 parts at full size), and a row is read or written
+only in the part that holds it. After reset the unit writes the all-zero codeword into every part of
+both banks at once, one row per cycle, and then sets its ``init_done``, which admission waits for. The
+walk therefore takes 2,048 cycles at full size instead of 65,536.
+
+Statistics export
+-----------------
+
+.. code-block:: text
+
+     merger ---hits, flushes---> counter banks (2 per lane) ---counts---> export sweep
+                                       ^                                   |     |
+                                       +--------- sweep reads -------------+     |
+     admission <------------------------------- gap requests --------------------+
+     completion writer --+
+     read-back (later) --+--> write arbiter --> AXI4 write channel
+     export records -----+
+
+One export unit (``ery_export``) serves both lanes. The sweep asks each lane's statistics unit for the
+even bank of a flow and then the odd one, and moves on to the next flow once all four banks have taken
+the request, so the two lanes read in parallel and a new flow can start every other cycle. The answers
+come back a fixed six cycles after each request and are gathered in four entries indexed by the low bits
+of the flow. Every bank answers in request order, so the entries complete in flow order and leave from
+the head. An entry whose four deltas are all zero leaves without a record.
+
+An entry that needs a record takes the next export ring index as it leaves, and only while the ring has
+room for it beside every record already issued. It then passes a sum tree (``ery_export_sum``) of three
+levels that adds the four deltas in seven cycles. Each level adds the packets and the low halves of the
+bytes in one cycle and the high halves with the carry in the next, so no adder is wider than 35 bits.
+The last stage saturates the sums and forms the record, which waits in an eight-entry queue for the
+write channel. A credit count keeps the queue from overflowing, so the tree never stalls.
+
+A flush opens in the cycle it reaches either lane's statistics unit. The unit takes over the gathering
+entry of the flow, if there is one, together with the answers still due to it, and the sweep withdraws a
+request for the flow and skips it until the flush completes. The flush enters the same sum tree with the
+two lanes' flush counts and the deltas it took over. Its result waits until every record issued before
+the flush opened has been answered, which is counted and not searched, and then goes to the completion
+writer.
+
+A lane whose request has waited 16 cycles for a free read phase, for the sweep or for a flush's second
+clear, asks admission for a gap in that bank. While that gap is on its way the lane asks at once for a
+gap in the other bank, which the sweep needs next, so under saturated hits the sweep moves at the rate
+at which admission grants gaps. A bank is not asked for again until its last grant has had the
+statistics delay to reach it, so at N = 8 and M = 2 a flow takes 32 cycles at the reduced size, where
+the delay (21 cycles) is shorter than the 32 cycles between opportunities of one parity, and 64 cycles
+at the full size, where it is 42.
+
+The completion writer, read-back (not built) and the export unit share the AXI4 write channel through a
+round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data
+beat, the address and data are registered on the way out, and responses return to their client by ID
+with ``bready`` held high, because every client reserves room for its responses before it issues.
 
 Command processor
 -----------------
@@ -170,6 +319,9 @@ count mostly sets the wiring and the output mux.
    * - token FIFO
      - 128 per lane
      - token, 442 bits
+   * - counter bank (2 per lane)
+     - 65,536 in each bank, not per tree
+     - counter codeword, 138 bits
    * - token FIFO batch lengths
      - 128 per lane, in flops
      - group length, 7 bits

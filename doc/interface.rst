@@ -311,7 +311,9 @@ a transfer while the logic behind it is in reset.
 
 Once the internal reset is released, the block writes the all-zero codeword into every row of every
 table and every counter, one row index per cycle in all tables at once. It then sets ``STATUS.init_done``.
-The all-zero codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
+A counter bank is written in parts of up to 2,048 rows at once, so the walk takes 2,048 cycles at full
+size (3.6 µs), set by the counters, and 1,024 cycles at reduced size, set by the trees and the counters
+alike. The all-zero codeword decodes as an empty node, an invalid rule slot, an invalid overflow entry and a
 zero counter, so every key misses until commands fill the trees. The key inputs hold ``tready`` low and
 the command processor does not fetch until ``init_done`` is set. The AXI4-Lite slave answers from the
 first cycles after the internal reset is released, so software can set up the rings while the tables
@@ -424,8 +426,9 @@ one slot in N.
 
 Tokens are paced by a credit count:
 
-* one credit is earned at each tick, and ticks fall in cycles k·N + (k mod 2), k = 0, 1, 2 and so on,
-  so that the reserved slot alternates between even and odd cycles,
+* one credit is earned at each tick, and ticks fall in cycles k·N + (k mod 2) for an even N and k·N for
+  an odd N, k = 0, 1, 2 and so on, counted from ``init_done``, so that the reserved slot alternates
+  between even and odd cycles,
 * one credit is earned for every idle slot, in which neither a key nor a token nor a maintenance
   operation entered,
 * the count never exceeds the largest batch.
@@ -436,11 +439,23 @@ spent. A batch waits until the count covers its whole length, then ``tready`` is
 that many cycles, its tokens enter back to back, and the count drops by the batch length. Tokens leave
 the token FIFO in order, so a waiting batch also holds back the single tokens behind it.
 
-A scrub or statistics request that has waited past its limit takes the reserved slot ahead of a token,
-at most one reserved slot in M (register ``MAINT_SHARE``). A statistics request names the bank parity it
-needs and is granted only in a reserved slot of that parity, and successive maintenance grants alternate
-parity. When keys are offered in every cycle, tokens and maintenance together take at most one slot in N
-over any long window, so a lane accepts at least seven keys in eight cycles at N = 8.
+Maintenance slots come from two places. A slot in which no key and no token enters goes first to a
+single token, as above, then to a statistics gap request whose bank parity matches the slot, then to a
+waiting scrub read or scrub write. Such a slot earns no token credit.
+
+A request that has waited past its limit also takes reserved slots ahead of tokens, at most one reserved
+slot in M (register ``MAINT_SHARE``, 2 to 255). Every M-th tick is a maintenance
+opportunity, and successive opportunities serve even and odd slots in turn. At an opportunity, a waiting
+statistics request whose bank parity matches, or an overdue scrub, takes the tick's credit in place of
+the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
+batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
+its credit to the tokens. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
+slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
+are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B + 1 slots in any window
+of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
+token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
+seven keys in eight over a long run. A statistics request is granted within 4·M ticks, because it
+can see two opportunities of the other parity go by and yield one of its own to an overdue scrub.
 
 Lookup
 ------
@@ -679,6 +694,10 @@ data.
      - 689
      - 10
      - 700
+   * - counter
+     - 129
+     - 8
+     - 138
 
 The codeword is {check[r:0], data[k-1:0]}, so data bit j is codeword bit j and check bit i is codeword
 bit k+i. Data bit j is given column c_j, the (j+1)-th integer from 3 upward that is not a power of two
@@ -1068,10 +1087,46 @@ returned it. Misses and errors count nothing. Each lane holds its counters in tw
 and odd, which take alternate slots. Each flow also keeps the time of its last hit, taken from a
 32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
 
-The export sweep visits the flows in ascending order, reads and clears the flow's counters in both lanes,
-and writes a record when the summed packet delta is nonzero or the flow has an error. A pass starts at
-most once every ``SWEEP_PERIOD`` cycles, and a value of zero stops the sweep. When the export ring is
-full the sweep waits and the counters keep counting.
+A bank holds one counter row per flow as a SECDED codeword (see `SECDED code`_) with the data bits below.
+A sweep or flush clear returns the row and leaves it zero.
+
+.. list-table:: Counter row
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31:0]
+     - packets
+   * - [95:32]
+     - bytes
+   * - [127:96]
+     - timestamp of the last hit
+   * - [128]
+     - error, set when the row was uncorrectable or a counter saturated since the last clear
+
+The export sweep visits the flows in ascending order from flow 0, reads and clears the flow's counters
+in all four banks of the two lanes, and writes a record when the summed packet delta is nonzero or the
+flow has an error. A pass starts when ``CTRL.enable`` and ``STATUS.init_done`` are set, ``SWEEP_PERIOD``
+is nonzero, the previous pass has ended and at least ``SWEEP_PERIOD`` cycles have passed since the
+previous pass started. Clearing ``CTRL.enable`` lets the running pass finish. Writing zero to
+``SWEEP_PERIOD`` ends the running pass after the flow being read, and the next pass starts again at flow
+0. When the export ring is full the sweep waits and the counters keep counting.
+
+A bank serves a sweep read only in a read phase that no hit or flush uses. With free banks a pass takes
+about 2.5 cycles a flow. Under keys that hit in every slot of both lanes, every read waits for a gap that
+admission grants at a maintenance opportunity of the bank's parity, which comes every 2·N·M cycles
+(N and M from ``TOKEN_SHARE`` and ``MAINT_SHARE``), and a bank is asked again only once its last gap has
+had D + 2 cycles to reach it, where D = LAT − 3 is the delay from admission to the counters. A pass of F
+flows then takes about F · 2NM · ⌈(D + 2) / 2NM⌉ cycles, twice that while overdue scrubs take turns at
+the opportunities. At N = 8 and M = 2 that is 32 cycles a flow at the reduced size and 64 at the full
+size (4.2 M cycles, 7.3 ms, a pass). A record's sums saturate only after 2^32 − 1 packets of one flow
+between two of its reads, which takes 3.7 s at a hit in every cycle of both lanes, so ``SWEEP_PERIOD``
+is best kept below 2^31 cycles. Longer periods can give saturated records with the error set.
+
+The sums of a record stop at the largest value of their field (packets 32 bits, bytes 64 bits) and then
+set the error, as a flush sum does. The last-hit time of a record is the latest among the banks that
+counted a packet. Two times are compared on their difference, so the choice is right while the banks'
+times lie within 2^31 timestamp ticks of one another.
 
 .. list-table:: Export record (32 bytes)
    :header-rows: 1
@@ -1105,34 +1160,85 @@ full the sweep waits and the counters keep counting.
      - zero
 
 A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
-``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response. The ring is full when
-(``EXP_TAIL`` + 1) mod size equals ``EXP_HEAD``.
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response, and IRQ_STATUS bit 3 is set
+then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
+records issued and not yet answered, so a record never overwrites an entry the host has not consumed.
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
 increment with a sticky poison bit and logs the event, and the flow's next record or flush completion
-reports the error with the counts gathered since. A counter that reaches its largest value stops there
-and is reported in the same way, so no counter wraps silently.
+reports the error with the counts gathered since. A sweep or flush clear that finds it returns zero
+counts with the error set. A counter that reaches its largest value stops there and is reported in the
+same way, so no counter wraps silently. The error is set only by an update that would carry past the
+largest value, so counts reported without the error are exact. A flush sum stops at the largest value
+of its field in the same way. A single-bit error is corrected, the corrected row is written back with
+the update, and the event is logged as correctable. A statistics event is logged with source 3, level
+13, tree 0, the bank as slot and the flow index as row. An operation whose row is still being rewritten
+by an earlier operation on the same flow takes that operation's result instead of the row it read, and
+its read is neither checked nor logged, because the rewrite replaces the row.
 
 A flow index can be reused once its old counts are out. The host deletes the flow's rules and then issues
 a flow flush. The flush completion carries every count of the flow not yet exported, summed over both
 lanes, including any deltas the sweep had already read for the flow but not written.
 
+Because at most one fence or flush is open at a time, a flush holds back every command behind it for at
+least one trip through both lanes and the statistics units, about LAT + 20 cycles with both outputs
+ready, plus the write response of any export record issued before it opened. The write target of the
+requirements applies to streams of table writes (node, rule-slot, overflow and tree-map writes). A
+stream that alternates deletes and flushes runs at one flush per such trip, about 65 cycles at the full
+size with the outputs ready and no record outstanding, and about the host's write latency more when a
+record is outstanding.
+
 Scrubbing and the error log
 ---------------------------
 
 Each lane has a scrubber that reads one row index in every table of the lane (levels, leaf slots, the
-root at index 0 and the overflow entry of that number) in a free or reserved slot, at most once every
-``SCRUB_PERIOD`` cycles. A value of zero stops it. The scrub read logs every error it finds. If it finds
-a correctable row, a scrub write slot later writes the corrected codeword back and ``ECC_CORRECTED``
-counts one. One scrub is outstanding per lane. Scrubbing never changes a key's result, except that keys
-behind a scrub write read the corrected row.
+root at index 0 and the overflow entry of that number) in a free or reserved slot. It walks the indices
+from 0 to the last row of the largest table (1,279 at full size, 31 at reduced size) and starts again.
+A walk read is sent at least ``SCRUB_PERIOD`` cycles after the previous walk read, and only once the
+previous scrub has finished and every event of its read has reached the error log. A value of zero stops
+the walk after the scrub in progress.
+
+A lookup that meets a correctable row also hands the row index of its event to its lane's scrubber,
+which scrubs that index next, ahead of the walk, whatever ``SCRUB_PERIOD`` holds. The request is overdue
+at once, and the walk position does not move. A hint for the index of the scrub in progress is dropped,
+and a later key that still meets the row gives a new one. While no other scrub is in progress, keys
+admitted later than 4·M·(N + 1) + 2·B + 2·LAT + 8 cycles after the first error result of a correctable
+row read the corrected row, where B is the largest batch. The bound covers two waits for a maintenance
+opportunity, each behind at most a batch, one trip of the scrub read through the lane and the latency
+of the first key behind the scrub write. A scrub already in progress adds its own duration.
+
+A scrub read checks each row in the slot cycle in which a key would read it and logs every failing row,
+correctable or not, as one event. It carries the first correctable row to the end of the lane: the
+overflow entry first, then the root, the levels in order and the leaf last, the lowest tree within a
+level and the lowest slot within a leaf row. One scrub corrects at most one row, so other correctable
+rows at the same index wait for the next scrub of that index. The scrubber then decodes that codeword and encodes its data again, and a scrub write
+slot writes the whole codeword back, so that a flipped check bit is mended as well. ``ECC_CORRECTED``
+counts one when the scrub write leaves the lane. One scrub is outstanding per lane. Scrubbing never
+changes a key's result, except that keys behind a scrub write read the corrected row.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
 full (16 entries) is dropped and counted. Software reads the oldest entry in the log window and removes
-it by writing ``ELOG_POP``. A lookup event names the first failing row of the key, which is the lowest
-live tree with an error, and within it the first row of the walk (the lowest slot in a leaf row). An
-overflow error is named only when no tree has one, as the lowest failing entry.
+it by writing ``ELOG_POP``, which is ignored when the log is empty. A lookup event names the first
+failing row of the key, which is the lowest live tree with an error, and within it the first row of the
+walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
+tree has one, as the lowest failing entry.
+
+The log takes every event of every cycle, up to a lookup, a scrub and a statistics event from each lane
+and a read-back event. An event reaches the log in the cycle in which its source presents it at the
+log's input, called its arrival cycle below. The rules of the log are stated against that cycle:
+
+* Events are taken in arrival order. The new entries of one arrival cycle are placed by source (lookup,
+  scrub, statistics, read-back) and within a source lane 0 before lane 1, and when the log fills, the
+  later ones of that order are dropped.
+* A write to ``ELOG_POP`` accepted in cycle P removes the oldest entry for every event whose arrival
+  cycle is P + 1 or later. Such an event no longer finds that entry and can take its place, even when
+  the log was full. Events that arrived up to cycle P still extend the entry.
+* An entry keeps the timestamp of the cycle two cycles after the arrival of its first event.
+* A new entry's repeat count is zero. No two events of one arrival cycle share a location, because
+  source and lane are part of it and each source of each lane has its own input.
+* Repeats that arrive between software's read of ``ELOG_COUNT`` and its pop are not reported.
+  ``ECC_UNCORRECTED``, which counts every uncorrectable event in its arrival cycle, still counts them.
 
 .. list-table:: Error log location (``ELOG_LOC``)
    :header-rows: 1
@@ -1219,7 +1325,7 @@ doorbell, rings nothing.
      - MAINT_SHARE
      - RW
      - 8
-     - [7:0] M, values 0 and 1 are reserved
+     - [7:0] M, writes of a value outside 2 to 255 are ignored
    * - 0x020
      - LIVE_MASK0
      - RO
@@ -1324,7 +1430,7 @@ doorbell, rings nothing.
      - SCRUB_PERIOD
      - RW
      - 0
-     - [31:0] cycles between scrub reads, 0 stops the scrubber
+     - [31:0] cycles between walk scrub reads, 0 stops the walk
    * - 0x0C4
      - SWEEP_PERIOD
      - RW
@@ -1409,6 +1515,8 @@ doorbell, rings nothing.
 Where two reset values are given, the first is for the full size and the second for the reduced size.
 Writes to a ring's base or size registers are ignored while ``CTRL.enable`` is set or
 ``STATUS.cmd_idle`` is clear, because fetched commands and pending completions still use the old ring.
+The export ring's base and size registers are also ignored while a sweep pass runs or a record write
+awaits its response.
 Writes of an out-of-range size are ignored, and so is a size whose ring would not hold that ring's
 present producer or consumer index. A doorbell (``CMD_TAIL``, ``CPL_HEAD``, ``EXP_HEAD``) whose value is not below the
 ring size is ignored. The ring indices are cleared only by reset, so the rings are normally set up once,
@@ -1451,6 +1559,11 @@ records and completions as single beats. The first ``wvalid`` of a write is rais
 return in order and no order holds between functions. ``rready`` and ``bready`` are high in every cycle
 from the one after the internal reset is released, because the block reserves room for every response
 when it issues the request.
+
+The write channel carries one burst at a time. A burst's address and all of its data beats leave before
+the next burst's address, and completions, read-back data and export records take turns in round-robin
+order when more than one is waiting. The first ``wvalid`` of a burst never waits for ``awready``, so a
+slave may hold ``awready`` low until it sees the burst's data.
 
 Ordering
 --------
@@ -1532,11 +1645,16 @@ Flush in a lane
    next use of the index.
 
 Export against flush
-   While a flush of a flow is open, the sweep skips that flow. Deltas the sweep already holds for it,
-   including those of a record it is still gathering from the flow's banks, are added to the flush and
-   their record is cancelled, and the sweep reads none of the flow's remaining banks in that pass. A
-   record whose write was already issued delays the flush completion until its response. No export
-   record with counts from before a flush is written after that flush's completion.
+   While a flush of a flow is open, the sweep skips that flow. For the sweep the flush opens in the
+   cycle in which it reaches the counters of either lane, so a record of the flow can still be written
+   after the FLUSH command was fetched. Deltas the sweep already holds for it, including those of a
+   record it is still gathering from the flow's banks, are added to the flush and their record is
+   cancelled, and the sweep reads none of the flow's remaining banks in that pass. A record counts as
+   issued once it has taken its ring index, a few cycles before its write starts. The flush completion
+   waits for the responses of every record issued before the flush opened, whatever their flow. In the
+   cycle the flush opens, a sweep read of the flow that a bank takes is an answer due to the flush, and
+   a record of the flow that takes its ring index counts as issued before the flush. No export record
+   with counts from before a flush is written after that flush's completion.
 
 Completions
    Completions are written in ring order, always. A fence, read or flush holds back the completions
@@ -1776,22 +1894,20 @@ states), a sweep that does not skip a flow under flush (6,169 states, because on
 skip), and four hits per run (14,071 states). The skip stays in the design because the sweep reads a
 flow's four banks in different cycles.
 
+The counter pipeline of the RTL has the form of the passing t+5 run. It reads at t, adds at t+3 and t+4
+and writes at t+5, and it forwards the writes of the two earlier operations of its bank that are still in
+flight, the younger first.
+
 Features absent from this build
 -------------------------------
 
-The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, batches, NOP,
-initialization, SECDED on every row written and the lookup-path check. It answers in place of the rest
-as follows.
+The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, flow
+flushes, batches, NOP, initialization, SECDED on every row written, the lookup-path check, scrubbing, the
+error log, the flow counters and the export sweep. It answers in place of the rest as follows.
 
-* OVF_WR, READ and FLUSH, and an OVF_MASK that directly follows an OVF_WR, are answered with
-  NOT_SUPPORTED, with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and
-  it fails a batch as any other status does. Every ring entry is a command of its own, so an overflow
-  write's two entries give two completions, and an OVF_MASK that does not follow an OVF_WR gives
-  BAD_OPCODE.
+* OVF_WR and READ, and an OVF_MASK that directly follows an OVF_WR, are answered with NOT_SUPPORTED,
+  with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and it fails a batch
+  as any other status does. Every ring entry is a command of its own, so an overflow write's two entries
+  give two completions, and an OVF_MASK that does not follow an OVF_WR gives BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
-* The scrubber, the error log, the flow counters and the export sweep are absent. EXP_BASE_LO to
-  EXP_TAIL, ECC_CORRECTED, ECC_UNCORRECTED and the error log window read as zero and ignore writes.
-  MAINT_SHARE, SCRUB_PERIOD, SWEEP_PERIOD and TS_PRESCALE hold what is written and have no effect.
-  IRQ_STATUS bits 2 and 3 are never set.
-* Initialization covers only the trees, so ``init_done`` is set 1,280 cycles (full size) or 1,024
-  cycles (reduced size) after the internal reset is released.
+* The scrubber reads and corrects every tree table but not the overflow table, which is absent.

@@ -34,12 +34,12 @@ Suites
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
 given).
 
-The three top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
-``top_full_RANDOM_INIT`` and ``update_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every
-register of the top a random value drawn from ``SEED``. The top is two-state in these runs, which means
-that a register missed by reset shows up as a wrong value and never as X. The testbench drives ``rst_n``
-low before the first clock edge, so the asynchronous reset acts on that random state. The unit suites do
-not set a random initial state.
+The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
+``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT`` and ``stats_top_RANDOM_INIT`` to
+``ery_pce_top``, and the simulator gives every register of the top a random
+value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
+shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
+so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
 
 .. list-table::
    :header-rows: 1
@@ -60,6 +60,14 @@ not set a random initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_update.py``
+   * - ``protect``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_protect.py``
+   * - ``stats_top``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_stats_top.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -68,13 +76,61 @@ not set a random initial state.
      - ``ery_leaf_stage_tb``
      - reduced
      - ``dv/unit/test_leaf_stage.py``
+   * - ``stats``
+     - ``ery_stats_tb``
+     - reduced
+     - ``dv/unit/test_stats.py``
+   * - ``stats_full``
+     - ``ery_stats_tb``
+     - full
+     - ``dv/unit/test_stats.py``
    * - ``ram``
      - ``ery_ram_tb``
      - both
      - ``dv/unit/test_ram.py``
+   * - ``err_log``
+     - ``ery_err_log_tb``
+     - none
+     - ``dv/unit/test_err_log.py``
+   * - ``admit``
+     - ``ery_admit_tb``
+     - reduced
+     - ``dv/unit/test_admit.py``
+   * - ``scrub``
+     - ``ery_scrub_lane_tb``
+     - reduced
+     - ``dv/unit/test_scrub.py``
+   * - ``export``
+     - ``ery_export_tb``
+     - reduced
+     - ``dv/unit/test_export.py``
+   * - ``axi_wr_arb``
+     - ``ery_axi_wr_arb_tb``
+     - none
+     - ``dv/unit/test_axi_wr_arb.py``
 
 Existing tests
 --------------
+
+The ``protect`` and ``stats_top`` suites add three checks to those above. A key that reads a row with a
+single-bit error may get the error result or, once the scrubber has rewritten the row in its lane, the
+answer without the error, and after that never the error again for that codeword. Every hit counts one
+packet and its frame length towards the model's counters of its flow, and the host side of the export
+ring takes records by their phase bit and rejects any write out of index order, with partial strobes,
+with a wrong phase or into a full ring. Each test then flushes every flow it hit, and the records and
+flush completions of each use of a flow must add up to its hits. A record counts towards the use in which
+it reached host memory, or towards the next use when it arrived up to 64 cycles before the flush
+completion, which may be written a few cycles after the flush is done.
+
+The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
+phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
+checks every record's address, phase, format and sums, and that each hit ends in exactly one record or
+flush completion or is still in a bank. Its tests cover random traffic, a full ring, flushes timed
+against the sweep's read of their flow, a flush of a record held on a full ring, saturated lanes that
+progress only through gaps, and the pass time with free banks (at most 2.5 cycles a flow). The unit
+testbench of the write arbiter offers bursts of one to four beats from three clients with random ready
+and checks that every burst leaves whole, the data follows the addresses, responses return by ID, and
+clients that always wait take turns.
 
 The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The
 unit testbench of the leaf stage drives one slot per cycle and checks each key's tree result four cycles
@@ -96,9 +152,9 @@ later.
      - register map of the model
    * - ``top``
      - ``RegisterAccessTest``
-     - STATUS while idle and while commands run, accepted ranges of the ring sizes and token share,
-       byte strobes on the doorbells, ring base and size writes ignored while enabled or when the
-       size would not hold a ring index
+     - STATUS while idle and while commands run, accepted ranges of the ring sizes, token share and
+       maintenance share, byte strobes on the doorbells, ring base and size writes ignored while
+       enabled or when the size would not hold a ring index
      - end-point writes with read-back, partial-strobe doorbells followed by the commands they
        release, base and size writes with and without enable
      - register map of the model and the interface specification
@@ -133,12 +189,13 @@ later.
      - ``ValidationTest``
      - status of every malformed case and no side effect, CMD_COUNT, CMD_ERRORS, IRQ_STATUS and ``irq``
      - malformed commands aimed at an installed rule, tree-map writes that would take its tree out of
-       service and fences with reserved bits, with NOPs between, keys in every cycle of both lanes
+       service, fences and flushes with reserved bits and a flush of a flow out of range, with NOPs
+       between, keys in every cycle of both lanes
      - validator of the model
    * - ``top``
      - ``NotSupportedTest``
-     - NOT_SUPPORTED for READ and FLUSH, ahead of RESERVED and BAD_FLOW
-     - node, leaf and lane 1 reads, a read with a reserved bit, flushes of a good and of a bad flow index
+     - NOT_SUPPORTED for READ, ahead of RESERVED
+     - node, leaf and lane 1 reads, a read with a reserved bit
      - validator of the model
    * - ``top``
      - ``NotSupportedOverflowTest``
@@ -343,6 +400,166 @@ later.
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
      - the ten-rule example at full size on both lanes, with 40 flow rewrites while the keys run
      - configuration, model, the specification's limit
+   * - ``protect``
+     - ``ScrubSingleErrorTest``
+     - error results while a single-bit error sits in a node row and then in a rule-slot row, the right
+       answer once the scrubber has run, ECC_CORRECTED rising by one per lane, one scrub entry per lane
+     - injection in the write of a level-1 node and of a slot, keys of every flow at 0.5 per cycle in
+       both lanes, scrubber started after 400 cycles
+     - model, scrub rule
+   * - ``protect``
+     - ``LeafDoubleErrorLogTest``
+     - error results on a leaf row with a double-bit error, lookup entries with exact repeat counts,
+       scrub entries found on every pass, no correction, ECC_UNCORRECTED equal to the events logged, an
+       empty log after a clean rewrite
+     - two bits flipped in a rule's slot, keys in both lanes, scrubber running, then a rewrite
+     - model, error log model
+   * - ``protect``
+     - ``ScrubDuringReadTest``
+     - a rewrite admitted while the scrub read of its row is in flight cancels the correction, so no
+       key sees the old flow, and scrub findings exceed corrections
+     - a single-bit error planted in one slot and the slot rewritten with another flow six filler
+       tokens later, over and over for 5,000 cycles, keys on the slot at 0.1 per cycle
+     - model, scrub rule
+   * - ``protect``
+     - ``ScrubBeforeWriteTest``
+     - the same with the rewrite landing after the scrub read has returned and before the scrub write
+     - as above for 7,000 cycles with five filler tokens and keys in every cycle of both lanes, so that
+       each scrub write waits for a maintenance opportunity
+     - model, scrub rule
+   * - ``protect``
+     - ``ScrubOtherRowTest``
+     - writes to another row index leave the correction in place, ECC_CORRECTED 2, the other row
+       holding the last write
+     - a single-bit error in one slot and a write to a slot of another row index every few cycles
+     - model
+   * - ``protect``
+     - ``HotRowErrorTest``
+     - at most six log entries for a double error read in every cycle and a single error at the same
+       row index in another tree, exact lookup repeat counts, the single error corrected in both lanes
+     - keys in every cycle of both lanes on the hot row for 6,000 cycles, scrubber with MAINT_SHARE 2,
+       then a key path to the corrected row
+     - model, error log model
+   * - ``protect``
+     - ``MaintenanceProgressTest``
+     - export records and a scrub correction under saturated hits and updates, at least 7W/8 − B − 1
+       keys in each lane in a window of W cycles, measured
+     - keys in every cycle hitting eight flows, started when a sweep pass has just passed a marker flow
+       below them, 40 writes outstanding, a single-bit error in a row that no key reads, 6,000 cycles
+     - the specification's target, statistics model
+   * - ``protect``
+     - ``ErrorLogFullTest``
+     - sixteen entries held with their repeats, every other event counted as dropped, ECC_UNCORRECTED
+       equal to the events held and dropped, ``irq`` for bit 2
+     - double-bit errors in leaf rows 0 to 9 of a tree that no key walks, several scrub passes
+     - error log rules
+   * - ``protect``
+     - ``RootRecoveryTest``
+     - no key of either lane meeting a root's single-bit error when admitted more than
+       4·M·(N + 1) + 2·B + 2·LAT + 8 cycles after the first error result, ECC_CORRECTED rising by two
+     - the root of a tree with every key's path rewritten with one flipped bit, keys at 0.5 per cycle,
+       SCRUB_PERIOD 0 and then 100,000
+     - scrub rule
+   * - ``protect``
+     - ``ScrubResetTest``
+     - reset while the scrubber logs a double error, SCRUB_PERIOD, the ECC counts and ELOG_STATUS zero
+       in the first cycle after it, clean tables, a scrub correction afterwards
+     - keys at 0.5 per cycle, a 12-cycle reset, register reads, ring set-up and keys at the release
+     - register map, model
+   * - ``stats_top``
+     - ``CounterInvariantTest``
+     - the counter invariant with hits on one flow in every cycle of both lanes
+     - 4,000 cycles of saturated hits, sweep running, three flushes of the flow
+     - statistics model
+   * - ``stats_top``
+     - ``SweepHitTest``
+     - a record of a flow read while both lanes hit it in every cycle, confirmed by a cover point
+     - sweep passes timed from a marker flow, both lanes saturated on the flow just before the pass
+       reaches it
+     - statistics model
+   * - ``stats_top``
+     - ``CounterForwardTest``
+     - 3,000 keys on one flow in consecutive cycles of one lane all counted
+     - keys pushed back to back, sweep running
+     - statistics model
+   * - ``stats_top``
+     - ``CounterForwardDeepTest``
+     - hits on two flows interleaved in one bank's read phases with a third flow in the other bank
+     - 2,000 keys per lane, even slots on A or B and odd slots on C
+     - statistics model
+   * - ``stats_top``
+     - ``FlushHitTest``
+     - hits ahead of each FLUSH in its completion and hits behind it in the next, exactly, with no record
+     - saturated hits in both lanes, four flushes 700 cycles apart, sweep stopped
+     - statistics model
+   * - ``stats_top``
+     - ``FlowReuseTest``
+     - the flush returning the counts of the first use and the records after it only those of the
+       second
+     - hits, delete, FLUSH, a new rule under the same index in another leaf row, hits, with TS_PRESCALE
+       99 so that last-hit times count in ticks of 100 cycles, and a host memory that raises AWREADY
+       only once write data waits
+     - statistics model
+   * - ``stats_top``
+     - ``FlushHeldRecordTest``
+     - the counts of a record held on a full export ring in the flush completion, and no record of the
+       flow once the ring is freed
+     - the ring filled to 28 free entries, one hit on each of 28 lower flows and eight on the flow, then
+       FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``FlushIssuedRecordTest``
+     - the flush completion after the response of a record write issued before it, record and flush
+       adding up to the hits
+     - as above, one entry freed and a write response latency of 600 cycles, then FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``SweepProgressTest``
+     - every flow exported under saturated hits and updates, the sweep's pace measured against the
+       stated pass time, seven keys in eight cycles less the saved credit
+     - keys in every cycle on eight flows from 40 to 131, started as a pass passes a marker flow, 40
+       writes outstanding, MAINT_SHARE 2
+     - statistics model, the specification's target
+   * - ``stats_top``
+     - ``ExportFullTest``
+     - no count lost and no record written twice or into a full ring
+     - hits at 0.2 per cycle on 84 flows in three trees, with the host taking no record until the ring
+       has been full for 2,000 cycles
+     - statistics model, ring rules
+   * - ``stats_top``
+     - ``SweepResetTest``
+     - reset during a sweep, EXP_TAIL and SWEEP_PERIOD zero in the first cycle after it, no export write
+       before the ring is set up again, counts from zero afterwards
+     - keys at 0.5 per cycle, a 12-cycle reset, register reads, ring set-up and commands at the release
+     - register map, statistics model
+   * - ``stats_top``
+     - ``FlushStallTest``
+     - a FLUSH completing only after every result ahead of it has been accepted, with both outputs and
+       then one stalled, and counting every hit among them
+     - keys in every cycle on the flow, a 300-cycle stall, then a delete and FLUSH
+     - statistics model
+   * - ``stats_top``
+     - ``FlushPartialSweepTest``
+     - no count lost or doubled and no record of a use after its flush, with flushes that open while
+       the sweep has read part of the flow's banks, which the ports cannot show and repetition makes
+       likely
+     - keys at 0.3 per cycle in both lanes, a FLUSH of the flow every 20 to 200 cycles for 20,000
+       cycles while the sweep passes it about every 2,600 cycles
+     - statistics model
+   * - ``stats_top``
+     - ``FlushSweepTieTest``
+     - the counter invariant, and records and flushes on both sides of the boundary, for flushes that
+       open in the cycles in which the sweep reads the flow and issues its record
+     - a FLUSH of a hit flow doorbelled before the flow's record is due, at offsets 8 cycles apart until
+       the flush takes the pass's counts and then cycle by cycle across that step, with passes timed
+       from the record of the pass before
+     - statistics model
+   * - ``stats_top``
+     - ``CounterPoisonTest``
+     - the record after a double-bit error in a counter row carrying the error and the counts since,
+       later records exact, the statistics events logged
+     - the error planted in both banks of lane 0 through the counter macro models, hits in both lanes
+     - statistics model, error log model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
      - every validation case in the order of the status table, with injection off and on, and overflow
@@ -445,6 +662,12 @@ later.
      - init and a fresh stream after a reset behaving as from the start
      - reset in the middle of a stream
      - leaf function of the model
+   * - ``leaf_stage``
+     - ``scrub_read_check_and_write``
+     - every slot's class in a scrub read, the lowest correctable slot and its codeword carried, rows past
+       the table reported by nobody, scrub writes seen by the keys behind them
+     - 250 rounds of writes with zero to three flipped bits, scrub reads, scrub writes and keys on four rows
+     - the model's SECDED decoder
    * - ``ram``
      - ``macro_choice_and_tiling``
      - the macro that each RAM wrapper above the flop limit is tiled from, and its tile count
@@ -455,6 +678,119 @@ later.
      - random words written to every shape and read back, first and last rows included
      - random rows and data
      - the words written
+   * - ``stats``
+     - ``hits_every_cycle``
+     - one flow hit in every cycle of both banks, with a flush between, then the other flows
+     - hits in every slot
+     - counter model of the testbench
+   * - ``stats``
+     - ``forward_same_flow``
+     - hits on one flow in read phases 0, 2 and 4 of one bank all counted (run n1)
+     - three hits
+     - counter model of the testbench
+   * - ``stats``
+     - ``forward_across_other_flow``
+     - a hit on A, an operation on B and a hit on A in consecutive read phases, A counting two (run n2)
+     - the sequence with and without gaps
+     - counter model of the testbench
+   * - ``stats``
+     - ``clear_takes_hit_in_flight``
+     - a clear that takes the hit in flight before it (run n4)
+     - hits on F1 and F0 and a clear of F0 in consecutive read phases, as flush and as sweep
+     - counter model of the testbench
+   * - ``stats``
+     - ``flush_second_bank``
+     - the second bank of a flush cleared at a free read phase, or together with a hit on the flow
+     - flushes under hits in one bank
+     - counter model of the testbench
+   * - ``stats``
+     - ``random_clears_against_hits``
+     - no increment lost or counted twice
+     - hits on a few flows with random gaps, sweeps in free slots and flushes
+     - counter model of the testbench
+   * - ``stats``
+     - ``poison_and_correction``
+     - a double error stored as poison with the new increment, a single error corrected, each logged
+     - errors planted in counter rows, found by hits and by clears
+     - counter model of the testbench
+   * - ``stats``
+     - ``error_overwritten_in_flight``
+     - an error in a row that an earlier operation is rewriting is neither seen nor logged
+     - errors planted behind an update in flight
+     - counter model of the testbench
+   * - ``stats``
+     - ``saturation``
+     - counters that stop at their largest value and report the error
+     - rows preloaded near the largest values
+     - counter model of the testbench
+   * - ``stats``
+     - ``reset_in_traffic``
+     - nothing from before a reset afterwards, operations from the first cycle after initialization
+     - reset with operations in flight
+     - counter model of the testbench
+   * - ``err_log``
+     - ``repeats_merge_and_order_holds``
+     - one entry per location in order of arrival, exact repeat counts, ECC counts and the event pulse
+     - events of ten locations, each on the input of its source and lane, several per cycle
+     - log model of the test, events in order of arrival
+   * - ``err_log``
+     - ``full_log_drops_and_counts``
+     - new locations dropped and counted once 16 are held, repeats of held ones still merged
+     - events of 40 locations
+     - log model of the test
+   * - ``err_log``
+     - ``pops_against_traffic``
+     - pops in the cycles around events of the oldest location, back-to-back pops
+     - 3,000 cycles of events and at least 300 pops
+     - log model of the test
+   * - ``err_log``
+     - ``hot_location_after_full``
+     - a location repeated in every cycle while the log is full gets an entry after a pop
+     - 16 locations, then one location on two ports per cycle and a pop
+     - log model of the test
+   * - ``err_log``
+     - ``reset_clears_everything``
+     - an empty log and zero counts after a reset in traffic
+     - reset during events
+     - reset values of the specification
+   * - ``admit``
+     - ``saturated_keys_tokens_and_maintenance``
+     - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their
+       phase and in empty slots, scrub slots only when handed over, at M = 2 and 8
+     - keys, tokens, overdue scrubs and gap requests in every cycle
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``free_slots_serve_maintenance``
+     - scrubs and gaps only in slots that no key or token took
+     - keys in 60 % of the cycles, no tokens
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``waits_for_every_table``
+     - no key, scrub or gap before the other tables' walks are done
+     - tables' init status held low past admission's own walk
+     - reset and initialization rules
+   * - ``admit``
+     - ``saved_credit_bound``
+     - at least 7W/8 − B − 1 keys in a window that starts with a full token credit
+     - tokens held back for 400 cycles, then everything saturated
+     - slot scheduling rules of the specification
+   * - ``scrub``
+     - ``every_error_logged_and_first_corrected``
+     - one scrub event per failing row at each index with its class, the first correctable row rewritten
+       with the clean codeword, no correctable row left after the passes, ECC_CORRECTED pulses per write
+     - 120 rows of every table planted with zero to three flipped bits, then scrubbing at SCRUB_PERIOD 1
+     - table model and SECDED decoder of the test
+   * - ``scrub``
+     - ``writes_to_the_row_cancel``
+     - no scrub write after a token to the scrubbed index in any table between the read and the write,
+       every other correction written
+     - tokens aimed at the scrubbed index while scrubbing, at least 10 cancels
+     - table model of the test, slot order
+   * - ``scrub``
+     - ``period_paces_reads``
+     - scrub reads at least SCRUB_PERIOD cycles apart and none after it is cleared
+     - SCRUB_PERIOD 57, then 0
+     - pacing rule of the specification
 
 Planned tests
 -------------
@@ -483,53 +819,11 @@ nothing can be written for this build.
      - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
        saturated. Every key of both lanes is answered as the model answers at its stamp.
      - overflow table
-   * - ``ScrubDuringReadTest``
-     - review row 4, runs m1 and m7
-     - single-bit error planted in row R, then a write to R admitted while the scrub read of R is in
-       flight. Read-back of R in both lanes gives the token's codeword, the error is logged once, and no
-       later scrub changes R.
-     - scrubber, error log, read
-   * - ``ScrubBeforeWriteTest``
-     - review row 4, run m9
-     - as above, with the write admitted after the scrub read has returned and before the scrub write
-       is admitted, which keys and tokens in every slot hold off
-     - scrubber, error log, read
-   * - ``ScrubOtherRowTest``
-     - run m1
-     - as above, with the write aimed at another row index. The correction is applied (ECC_CORRECTED
-       counts one) and the other row holds the token's data.
-     - scrubber, read
-   * - ``CounterPoisonTest``
-     - review row 5
-     - double-bit error planted in a counter row, then hits. The flow's next export record has the error
-       bit and the counts since, and ECC_UNCORRECTED counts the event.
-     - statistics, export, error log
-   * - ``HotRowErrorTest``
-     - review row 6
-     - a lasting double error on a leaf row that keys read in every cycle, and a single error at the
-       same row index in another RAM. The log holds one entry for the hot row with its repeat count, and
-       the single error is corrected.
-     - scrubber, error log
-   * - ``FlowReuseTest``
-     - review row 8
-     - hits on a flow, its delete, FLUSH, a new rule under the same index and more hits. The flush
-       completion and the export records of each use of the index carry the model's counts.
-     - flush, statistics, export
-   * - ``MaintenanceProgressTest``
-     - review row 9
-     - hits in every cycle, a full command ring and a planted single-bit error. Export records keep
-       arriving and the error is corrected.
-     - scrubber, statistics, export
    * - ``CommandRateTest``
      - review row 10
      - write rate at 256 cycles of host read latency with overflow writes only, at least one write every
        5.75 cycles (bursty keys are covered by ``BurstyWriteRateTest``)
      - overflow table
-   * - ``FlushHeldRecordTest``
-     - review row 12, run n3
-     - hits on F, the export ring held full, the sweep's read of F, then FLUSH of F. The flush completion
-       includes the held deltas, and once the ring is freed no record of F's old use appears.
-     - flush, statistics, export
    * - ``OverflowBatchTest``
      - review row 13
      - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
@@ -539,50 +833,12 @@ nothing can be written for this build.
      - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
        the entry is bad, and the single error is corrected by the scrubber.
      - overflow table, scrubber
-   * - ``SweepProgressTest``
-     - review row 15
-     - hits in every cycle of both lanes and an empty command ring. Export records keep arriving for
-       every flow hit.
-     - statistics, export
-   * - ``FlushStallTest``
-     - run m10
-     - as ``FenceStallTest`` with a FLUSH of the flow. The completion comes only after those results
-       have been accepted and counts every hit among them.
-     - flush, statistics
    * - ``FencePairTest``
      - ordering rule for two fences or flushes
      - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
      - flush
-   * - ``CounterForwardTest``
-     - run n1
-     - N keys hitting one flow in every cycle of one lane. The export records and the flush completion
-       add up to N packets and the sum of the frame lengths.
-     - statistics, export, flush
-   * - ``SweepHitTest``
-     - run n4, corner case
-     - both lanes hitting one flow in the cycles around the sweep's read-and-clear of its counter.
-       Export deltas and later counts add up to the hits, with none counted twice.
-     - statistics, export
-   * - ``FlushHitTest``
-     - run n4
-     - hits on F in the read phases just before its FLUSH, all of them in the flush completion
-     - flush, statistics
-   * - ``CounterForwardDeepTest``
-     - run n2
-     - hits on A, B and A in consecutive read phases of one bank, A counting two
-     - statistics
-   * - ``FlushIssuedRecordTest``
-     - run n5
-     - as ``FlushHeldRecordTest``, with ring space just before the flush and the record's write response
-       delayed. The flush completes after that response, and record and flush sum add up to the hits.
-     - flush, export
-   * - ``FlushPartialSweepTest``
-     - found with the statistics model
-     - FLUSH of F after the sweep has cleared F in some of its banks. The flush sum includes those
-       deltas, and no record of F's old use reaches the ring.
-     - flush, export
    * - ``LeafEccTest``
      - corner case
      - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys
@@ -624,6 +880,12 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
    * - ``top.reset.phase``
      - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
+   * - ``ext.scrub.outcome``
+     - cancelled (a scrub finding without a correction), corrected
+     - the end of each scrub race, and each correction that a ``protect`` test checks
+   * - ``ext.sweep.hits_in_both_lanes``
+     - true, when both lanes accepted a key of the flow in seven cycles in eight before its record
+     - the record of ``SweepHitTest``
    * - ``top.fence.outputs``
      - stalled when an output of either lane was stalled between the fence's submission and its
        completion write, free otherwise

@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update cmd_parse leaf_stage ram
+SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -21,6 +21,16 @@ update_TOPLEVEL := ery_pce_top
 update_PARAMS := SIZE=1
 update_RANDOM_INIT := ery_pce_top
 
+protect_MODULE := dv.tests.test_protect
+protect_TOPLEVEL := ery_pce_top
+protect_PARAMS := SIZE=1
+protect_RANDOM_INIT := ery_pce_top
+
+stats_top_MODULE := dv.tests.test_stats_top
+stats_top_TOPLEVEL := ery_pce_top
+stats_top_PARAMS := SIZE=1
+stats_top_RANDOM_INIT := ery_pce_top
+
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb
 cmd_parse_PARAMS := SIZE=1
@@ -31,10 +41,44 @@ leaf_stage_TOPLEVEL := ery_leaf_stage_tb
 leaf_stage_PARAMS := SIZE=1
 leaf_stage_SOURCES := dv/unit/ery_leaf_stage_tb.sv
 
+stats_MODULE := dv.unit.test_stats
+stats_TOPLEVEL := ery_stats_tb
+stats_PARAMS := SIZE=1
+stats_SOURCES := dv/unit/ery_stats_tb.sv
+
+stats_full_MODULE := dv.unit.test_stats
+stats_full_TOPLEVEL := ery_stats_tb
+stats_full_PARAMS := SIZE=0
+stats_full_SOURCES := dv/unit/ery_stats_tb.sv
+
+export_MODULE := dv.unit.test_export
+export_TOPLEVEL := ery_export_tb
+export_PARAMS := SIZE=1
+export_SOURCES := dv/unit/ery_export_tb.sv
+
+axi_wr_arb_MODULE := dv.unit.test_axi_wr_arb
+axi_wr_arb_TOPLEVEL := ery_axi_wr_arb_tb
+axi_wr_arb_PARAMS := SIZE=1
+axi_wr_arb_SOURCES := dv/unit/ery_axi_wr_arb_tb.sv
+
 ram_MODULE := dv.unit.test_ram
 ram_TOPLEVEL := ery_ram_tb
 ram_PARAMS := SIZE=1
 ram_SOURCES := dv/unit/ery_ram_tb.sv
+
+err_log_MODULE := dv.unit.test_err_log
+err_log_TOPLEVEL := ery_err_log_tb
+err_log_SOURCES := dv/unit/ery_err_log_tb.sv
+
+admit_MODULE := dv.unit.test_admit
+admit_TOPLEVEL := ery_admit_tb
+admit_PARAMS := SIZE=1
+admit_SOURCES := dv/unit/ery_admit_tb.sv
+
+scrub_MODULE := dv.unit.test_scrub
+scrub_TOPLEVEL := ery_scrub_lane_tb
+scrub_PARAMS := SIZE=1
+scrub_SOURCES := dv/unit/ery_scrub_lane_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)

@@ -11,10 +11,16 @@ ery_root_stage.sv
 ery_node_stage.sv
 ery_leaf_stage.sv
 ery_tree.sv
+ery_stats.sv
 ery_merge.sv
 ery_lane.sv
+ery_scrub.sv
+ery_err_log.sv
 ery_cmd_fetch.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv
+ery_axi_wr_arb.sv
+ery_export_sum.sv
+ery_export.sv
 ery_regs.sv
 ery_pce_top.sv

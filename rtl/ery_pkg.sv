@@ -329,6 +329,55 @@ package ery_pkg;
     return slot;
   endfunction
 
+  // a scrub write carries a node or rule-slot write in the token layout and lands where the token
+  // would, but it is not a token: it has no stamp, no exit and no count
+  function automatic logic slot_writes(slot_t slot);
+    return slot.kind == SLOT_TOKEN || slot.kind == SLOT_SCRUB_WR;
+  endfunction
+
+  function automatic slot_t make_scrub_wr_slot(token_t token);
+    slot_t slot;
+    slot.kind = SLOT_SCRUB_WR;
+    slot.payload = PAYLOAD_W'(token);
+    return slot;
+  endfunction
+
+  // scrub read: the row index it reads in every table, and the first correctable codeword found on
+  // the way with its location, filled in by the lane as the slot passes the stages
+  localparam int unsigned LEAF_SLOTS_C = 8;
+
+  typedef struct packed {
+    logic                 found;
+    logic [TREE_W-1:0]    tree;
+    logic [LEVEL_W-1:0]   level;
+    logic [SLOT_W-1:0]    slot;
+    logic [RULE_CW_W-1:0] codeword;
+    logic [ROW_W-1:0]     row;
+  } scrub_rd_t;
+
+  localparam int unsigned SCRUB_RD_W = $bits(scrub_rd_t);
+
+  function automatic scrub_rd_t slot_scrub_rd(slot_t slot);
+    return scrub_rd_t'(slot.payload[SCRUB_RD_W-1:0]);
+  endfunction
+
+  function automatic slot_t make_scrub_rd_slot(scrub_rd_t scrub);
+    slot_t slot;
+    slot.kind = SLOT_SCRUB_RD;
+    slot.payload = PAYLOAD_W'(scrub);
+    return slot;
+  endfunction
+
+  // check of one tree stage in a scrub read, per rule slot (bit 0 alone for a node)
+  typedef struct packed {
+    logic                      valid;
+    logic [LEAF_SLOTS_C-1:0]   single;
+    logic [LEAF_SLOTS_C-1:0]   uncorrectable;
+    logic                      fix;
+    logic [SLOT_W-1:0]         fix_slot;
+    logic [RULE_CW_W-1:0]      fix_codeword;
+  } scrub_check_t;
+
   // per-tree walk state, carried beside the lane's slot
   typedef struct packed {
     logic               walking;
@@ -337,6 +386,7 @@ package ery_pkg;
     logic               ecc_err;
     logic [LEVEL_W-1:0] err_level;
     logic [ROW_W-1:0]   err_row;
+    logic               err_uncorrectable;
   } walk_t;
 
   // per-tree leaf result
@@ -348,6 +398,7 @@ package ery_pkg;
     logic [LEVEL_W-1:0]      err_level;
     logic [ROW_W-1:0]        err_row;
     logic [SLOT_W-1:0]       err_slot;
+    logic                    err_uncorrectable;
   } tree_res_t;
 
   // result stream
@@ -444,6 +495,29 @@ package ery_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_READ = 4'd2;
   localparam logic [AXI_ID_W-1:0] AXI_ID_EXPORT = 4'd3;
 
+  // axi4 write channel, as the write arbiter's clients present it
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+  } axi_aw_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } axi_b_t;
+
   // axi4-lite slave
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
@@ -454,12 +528,18 @@ package ery_pkg;
     logic                  inject_en;
     logic [7:0]            token_share;
     logic [7:0]            maint_share;
+    logic [31:0]           scrub_period;
     logic [AXI_ADDR_W-1:0] cmd_base;
     logic [4:0]            cmd_size_log2;
     logic [15:0]           cmd_tail;
     logic [AXI_ADDR_W-1:0] cpl_base;
     logic [4:0]            cpl_size_log2;
     logic [15:0]           cpl_head;
+    logic [31:0]           sweep_period;
+    logic [31:0]           ts_prescale;
+    logic [AXI_ADDR_W-1:0] exp_base;
+    logic [4:0]            exp_size_log2;
+    logic [15:0]           exp_head;
   } reg_cfg_t;
 
   // per-lane event pulses towards the counters
@@ -482,6 +562,17 @@ package ery_pkg;
     logic                   cpl_written;
     logic                   cmd_rejected;
     logic                   cmd_completed;
+    logic [15:0]            exp_tail;
+    logic                   export_idle;
+    logic                   record_written;
+    logic [4:0]             elog_entries;
+    logic [15:0]            elog_dropped;
+    logic [31:0]            elog_loc;
+    logic [15:0]            elog_count;
+    logic [31:0]            elog_time;
+    logic [31:0]            ecc_corrected;
+    logic [31:0]            ecc_uncorrected;
+    logic                   elog_event;
   } reg_status_t;
 
   // error log location, in the layout of ELOG_LOC
@@ -507,6 +598,18 @@ package ery_pkg;
   localparam logic [LEVEL_W-1:0] ELOG_LEVEL_COUNTER = 4'd13;
   localparam logic [LEVEL_W-1:0] ELOG_LEVEL_OVERFLOW = 4'd15;
 
+  // error log towards the registers: the oldest entry, the counts and the interrupt event
+  typedef struct packed {
+    logic [4:0]  entries;
+    logic [15:0] dropped;
+    elog_loc_t   loc;
+    logic [15:0] count;
+    logic [31:0] time_stamp;
+    logic [31:0] ecc_corrected;
+    logic [31:0] ecc_uncorrected;
+    logic        irq_event;
+  } elog_status_t;
+
   // a slot that leaves admission in a cycle of phase p is counted in statistics bank p. the
   // merger hands it to the statistics unit stats_delay() cycles later.
   function automatic int unsigned stats_delay(ery_cfg_t cfg);
@@ -519,5 +622,49 @@ package ery_pkg;
     logic [31:0] packets;
     logic [63:0] bytes;
   } flush_counts_t;
+
+  // one term of the export unit's sum, wide enough that eight bank counts never carry out
+  localparam int unsigned EXPORT_PACKETS_W = 35;
+  localparam int unsigned EXPORT_BYTES_W = 67;
+
+  typedef struct packed {
+    logic                        has;
+    logic [31:0]                 stamp;
+    logic                        error;
+    logic [EXPORT_PACKETS_W-1:0] packets;
+    logic [EXPORT_BYTES_W-1:0]   bytes;
+  } export_term_t;
+
+  // statistics operation of one slot, from the merger
+  typedef struct packed {
+    logic              valid;
+    logic              flush;
+    logic [FLOW_W-1:0] flow;
+    logic [LEN_W-1:0]  length;
+  } stats_op_t;
+
+  // counter row of one flow in one bank, also the counts that a clear returns
+  typedef struct packed {
+    logic        error;
+    logic [31:0] last_hit;
+    logic [63:0] bytes;
+    logic [31:0] packets;
+  } stats_counts_t;
+
+  localparam int unsigned COUNTER_W = $bits(stats_counts_t);
+  localparam int unsigned COUNTER_R = secded_r(COUNTER_W);
+  localparam int unsigned COUNTER_CW_W = secded_w(COUNTER_W);
+
+  // sweep read-and-clear of one flow in one bank
+  typedef struct packed {
+    logic              bank;
+    logic [FLOW_W-1:0] flow;
+  } sweep_req_t;
+
+  typedef struct packed {
+    logic              bank;
+    logic [FLOW_W-1:0] flow;
+    stats_counts_t     counts;
+  } sweep_rsp_t;
 
 endpackage

@@ -9,6 +9,7 @@ from .bench import Agent
 CMD_BYTES = 64
 CPL_BYTES = 16
 OPCODE_OVF_MASK = 0x04
+OPCODE_FLUSH = 0x08
 OPCODE_FENCE = 0x06
 
 
@@ -75,6 +76,8 @@ class RingDriver(Agent):
         self.seq = 0
         self.history = []
         self.on_complete = None
+        # a bench that models the flow counters takes the counts of every flush completion
+        self.on_counts = None
         self.on_written = None
         self.enabled = False
         self._reset_state()
@@ -271,7 +274,9 @@ class RingDriver(Agent):
                 if self.strict_status:
                     self.fail(message)
                 self.status_mismatches.append(message)
-            if any(entry[4:]):
+            if self.on_counts is not None and opcode == OPCODE_FLUSH and status == 0:
+                self.on_counts(expected, entry)
+            elif any(entry[4:]):
                 self.fail(f"{where}: packets and bytes fields are not zero")
             if expected.written < 0:
                 self.fail(f"{where}: found in host memory but its write was not seen")
