@@ -14,7 +14,9 @@ RANDOM_SOURCE = HERE / "random-source"
 COLUMNS = ("id", "unit", "file", "line", "class", "operator", "old", "new", "test")
 TITLE = ("# Deliberate one-line faults in the RTL, drawn for mutation testing. They are test bugs: run.py applies\n"
          "# each one only to its own copy of the repository, and none of them belongs in the design.\n")
-UNIT_TESTS = {"ery_leaf_stage": "leaf_stage", "ery_cmd_parse": "cmd_parse"}
+UNIT_TESTS = {"ery_leaf_stage": "leaf_stage", "ery_cmd_parse": "cmd_parse", "ery_stats": "stats",
+              "ery_err_log": "err_log", "ery_admit": "admit", "ery_scrub": "scrub", "ery_export": "export",
+              "ery_export_sum": "export", "ery_axi_wr_arb": "axi_wr_arb", "ery_ram_sp": "ram", "ery_ram_2p": "ram"}
 DEFAULT_TEST = "top"
 
 
