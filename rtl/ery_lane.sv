@@ -114,7 +114,10 @@ module ery_lane #(
       ery_pkg::scrub_rd_t carried;
       ery_pkg::scrub_rd_t filled;
       logic [CFG.trees-1:0] fixes;
+      logic [CFG.trees-1:0] first_fix;
       logic [TREE_INDEX_W-1:0] first_tree;
+      logic [ery_pkg::SLOT_W-1:0] first_slot;
+      logic [ery_pkg::RULE_CW_W-1:0] first_codeword;
 
       assign carried = ery_pkg::slot_scrub_rd(slot_pipe[position]);
 
@@ -122,10 +125,19 @@ module ery_lane #(
         assign fixes[tree] = tree_check[tree][STAGE_AT].valid && tree_check[tree][STAGE_AT].fix;
       end
 
+      // lowest tree with a fix, as a one-hot and-or select
+      assign first_fix = fixes & ~(fixes - 1'b1);
+
       always_comb begin
         first_tree = '0;
-        for (int tree = CFG.trees - 1; tree >= 0; tree--) begin
-          if (fixes[tree]) first_tree = TREE_INDEX_W'(tree);
+        first_slot = '0;
+        first_codeword = '0;
+        for (int tree = 0; tree < CFG.trees; tree++) begin
+          if (first_fix[tree]) begin
+            first_tree = first_tree | TREE_INDEX_W'(tree);
+            first_slot = first_slot | tree_check[tree][STAGE_AT].fix_slot;
+            first_codeword = first_codeword | tree_check[tree][STAGE_AT].fix_codeword;
+          end
         end
       end
 
@@ -135,8 +147,8 @@ module ery_lane #(
           filled.found = 1'b1;
           filled.tree = ery_pkg::TREE_W'(first_tree);
           filled.level = stage_level(STAGE_AT);
-          filled.slot = tree_check[first_tree][STAGE_AT].fix_slot;
-          filled.codeword = tree_check[first_tree][STAGE_AT].fix_codeword;
+          filled.slot = first_slot;
+          filled.codeword = first_codeword;
         end
       end
 
