@@ -179,3 +179,91 @@ the specification.
        BATCH_ABORTED up to the next command with the flag clear and no batch is applied in part. When
        the lost entry had ended its batch, the next batch is aborted as well and the host sends it again.
      - ``BatchAbortTest``
+
+Third review
+------------
+
+The plan as changed by the second lane, batches, fences, protection, flow statistics and export was
+reviewed again in the same way. One finding repeated row 17, whose fix was already in. The rows below
+are the rest. Rows 20, 24 and 26 have no covering test yet: row 20 is a stated limit, and rows 24 and 26
+wait for the overflow table and read-back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 18
+     - A single-bit upset in the root of a live tree, just after the scrubber passed index 0, makes every
+       key of the lane an error until the walk returns to index 0, at least 64,000 cycles at full size,
+       and for ever with SCRUB_PERIOD 0.
+     - high
+     - A correctable lookup error hands its row index to the lane's scrubber, which scrubs that index
+       next, ahead of its walk and whatever SCRUB_PERIOD holds. The specification states the recovery
+       bound.
+     - ``RootRecoveryTest``
+   * - 19
+     - The flush of flow F opens in the cycle in which the export's record of F takes its ring index, or
+       in which a lane accepts the sweep's read of F. Neither rule covered the opening cycle, so the
+       record could be written after the flush completion, or the read's counts lost.
+     - medium
+     - The opening takes effect first. A record that takes its ring index in that cycle counts as issued
+       before the flush, and a read accepted in that cycle is an answer due to the flush.
+     - ``FlushSweepTieTest``
+   * - 20
+     - Only one fence or flush is open at a time, and a flush lasts a lane trip and may wait for a record
+       response, so a ring of delete and flush pairs applies about one write per 65 cycles.
+     - medium
+     - No change to the design. The specification states that the write target holds for table writes
+       and gives the flush rate separately. The README lists the limit.
+     - none, stated limit
+   * - 21
+     - An interconnect that raises AWREADY only once WVALID is high deadlocks a write channel that waits
+       for AWREADY before its data.
+     - medium
+     - WVALID of a burst never waits for AWREADY, and the specification says so.
+     - ``FlowReuseTest`` with a host memory that takes the address only once data waits, and the
+       ``axi_wr_arb`` unit tests
+   * - 22
+     - The stated sweep time was half the real one at full size, because a bank is asked for a gap again
+       only after its last gap has reached it, and no bound covered the register ranges.
+     - low
+     - The specification gives the pass time under saturated hits as a formula in N, M and the
+       statistics delay, and advises SWEEP_PERIOD below 2^31 cycles.
+     - ``SweepProgressTest``
+   * - 23
+     - With an odd token share the ticks k·N + (k mod 2) always fall in even cycles, the window bound on
+       token and maintenance slots was one short, and MAINT_SHARE 0 and 1 had two meanings.
+     - low
+     - Ticks fall every N cycles at an odd N, which alternates parity by itself. The bound reads
+       ⌈W/N⌉ + B + 1. MAINT_SHARE ignores writes outside 2 to 255.
+     - ``odd_token_share``, ``saved_credit_bound`` (``admit``), ``RegisterAccessTest``
+   * - 24
+     - The place of the overflow entry in the scrub order, and whether one scrub corrects both it and a
+       tree row at the same index, were open.
+     - low
+     - The overflow entry comes first in the order, and one scrub corrects one row.
+     - planned, with the overflow table
+   * - 25
+     - The error log's same-cycle folding could never fire, and the rules for a full log against a pop,
+       the order of a cycle's events and the cycle in which an event reaches the log were not stated.
+     - low
+     - The folding is removed. Each rule is stated against the cycle in which the event arrives at the
+       log.
+     - ``err_log`` unit tests, ``ErrorLogFullTest``
+   * - 26
+     - Row 13 forbade reads in a batch while the interface let a READ end one, which gives two statuses
+       for 64 chained writes and a READ.
+     - low
+     - A READ may end a batch as its last token and never carries the chain flag.
+     - planned, with read-back
+   * - 27
+     - The requirement that output backpressure stalls the whole lane is met for keys only, because
+       tokens and maintenance slots keep moving, and no document said so.
+     - low
+     - The architecture states the reading and its reason.
+     - ``LaneDriftTest``, ``StampWrapTest``
