@@ -89,7 +89,10 @@ Output backpressure is applied at admission through result credits. The number o
 length of the credit loop, from the key handshake through the pipeline, the result presentation and pop,
 and the registered credit return to ``tready``. An output stall of s cycles therefore removes exactly s
 admission slots and never leaves a queue in the result buffer, so every key keeps the fixed latency.
-Tokens need no result credit and keep moving while the output is stalled.
+Tokens need no result credit and keep moving while the output is stalled. Output backpressure
+therefore stalls a lane's keys and not its tokens or maintenance slots. A stall that stopped the whole
+lane would stop the other lane's updates too once the token FIFO filled, and would hold back the
+scrubber and the export sweep for as long as the host leaves the output stalled.
 
 Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a
 statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
