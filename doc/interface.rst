@@ -1911,3 +1911,5 @@ error log, the flow counters and the export sweep. It answers in place of the re
   give two completions, and an OVF_MASK that does not follow an OVF_WR gives BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
 * The scrubber reads and corrects every tree table but not the overflow table, which is absent.
+* Read-back is absent, so the error log never records a read-back event (source 2) and the AXI4 master
+  never writes with ID 2.
