@@ -1,4 +1,5 @@
 import argparse
+import hashlib
 import os
 import shutil
 import subprocess
@@ -94,7 +95,9 @@ def prepare(work):
 
 
 def baseline(name, args):
-    work = Path(args.build) / ("baseline-" + name.replace(":", "-").replace("+", "-"))
+    suite, tests = split_test(name)
+    label = suite + ("-" + hashlib.sha1(name.encode()).hexdigest()[:8] if tests else "")
+    work = Path(args.build) / f"baseline-{label}"
     prepare(work)
     cases, rc, _ = suite_run(name, work, args)
     if not cases:
