@@ -1,29 +1,82 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh ORIGINAL_TREE MUTANT_TREE OUT_DIR  (unit ery_leaf_stage through its unit wrapper)
+# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-w SECONDS] ORIGINAL_TREE MUTANT_TREE OUT_DIR
+# without -t the top is ery_leaf_stage_tb at SIZE=1 TREE=1 with its unit wrapper
+# a refused mutant exits 3 and a refused reference 4, as the checker does for its own inputs
 set -euo pipefail
-orig=$1; mut=$2; out=$3
+
+top=
+params=()
+sources=()
+reset=
+budget=600
+while getopts "t:G:s:r:w:" option; do
+  case $option in
+    t) top=$OPTARG ;;
+    G) params+=("$OPTARG") ;;
+    s) sources+=("$OPTARG") ;;
+    r) reset=$OPTARG ;;
+    w) budget=$OPTARG ;;
+    *) exit 4 ;;
+  esac
+done
+shift $((OPTIND - 1))
+[ $# -eq 3 ] || { sed -n 2p "$0"; exit 4; }
+if [ -z "$top" ]; then
+  top=ery_leaf_stage_tb
+  [ ${#params[@]} -gt 0 ] || params=(SIZE=1 TREE=1)
+  [ ${#sources[@]} -gt 0 ] || sources=(dv/unit/ery_leaf_stage_tb.sv)
+fi
+orig=$(realpath "$1")
+mut=$(realpath "$2")
+mkdir -p "$3/in"
+out=$(realpath "$3")
+
+# slow corner cells, macros last
 lib=/opt/orfs/flow/platforms/asap7/lib/NLDM
 macros=$(ls $lib/fakeram*.lib $lib/fakeregfile*.lib)
-cells="$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-files() { sed "s:^:$1/rtl/:" $1/rtl/ery_pce.f | tr '\n' ' '; }
-mkdir -p $out/in && cd $out
-gatesyn ref --top ery_leaf_stage_tb -G SIZE=1 -G TREE=1 $(for l in $macros; do echo --lib $l; done) \
-  --findings in/ref.findings -o in/ref.v $(files $orig) $orig/dv/unit/ery_leaf_stage_tb.sv > ref.log 2>&1
-gatesyn --top ery_leaf_stage_tb -G SIZE=1 -G TREE=1 $(for l in $cells $macros; do echo --lib $l; done) \
+cells="$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+
+files() {
+  sed -e 's://.*$::' -e 's:#.*$::' -e '/^[[:space:]]*$/d' "$1/rtl/ery_pce.f" | sed "s:^:$1/rtl/:"
+  for source in "${sources[@]}"; do echo "$1/$source"; done
+}
+param_options=$(for param in "${params[@]}"; do echo "-G $param"; done)
+cd "$out"
+
+# reference from the unchanged tree
+gatesyn ref --top $top $param_options $(for l in $macros; do echo --lib $l; done) \
+  --findings in/ref.findings -o in/ref.v $(files "$orig") > ref.log 2>&1 \
+  || { tail -20 ref.log; echo "mutant_equiv: no reference, see $out/ref.log"; exit 4; }
+
+# mutant netlist
+gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; done) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-  --stages in/st -o in/net.v $(files $mut) $mut/dv/unit/ery_leaf_stage_tb.sv > synth.log 2>&1
+  --threads "$(nproc)" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
+  || { tail -20 synth.log; echo "mutant_equiv: synthesis refused the mutant, see $out/synth.log"; exit 3; }
+
+# job
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: 'ery_leaf_stage_tb'"
-  echo "verilog_design2_top: 'ery_leaf_stage_tb'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(for l in $cells $macros; do printf "'%s', " $l; done | sed 's/, $//')]"
-  echo "mode: replace"
+  # a named reset starts both designs from it, because without one the mutant may power up in a
+  # state that the reset never reaches
+  if [ -n "$reset" ]; then
+    echo "mode: reset"
+    echo "reset: {$reset: 0}"
+    echo "reset_cycles: 1"
+  else
+    echo "mode: replace"
+  fi
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/st']"
-  echo "budget_wall_s: 600"
+  echo "budget_wall_s: $budget"
 } > job.yaml
 eqcheck --config job.yaml
