@@ -897,12 +897,16 @@ bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them wit
 Mutation testing
 ----------------
 
-The mutation table is ``dv/mutants/mutants.tsv``. It holds 30 one-line RTL faults (M01 to M30), half in
-control logic, each with its file, line, old text, new text and the suite that must catch it.
-``dv/mutants/draw.py`` draws the lines and picks each fault from a fixed list of operators, and later
-draws only add rows. ``python3 -m dv.mutants.run`` applies each fault to its own copy of the repository
-and runs that suite. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and
-``dv/mutants/waivers.tsv`` gives the reason for each surviving fault that is waived, at most two.
+The mutation table is ``dv/mutants/mutants.tsv``. Its first 30 rows were drawn across the units of the
+first build, and later draws added rows for each new unit and for the units that changed. Half of each
+draw lies in control logic. A row gives its file, line, old text, new text and the test that must catch
+it, which is a suite or, after a colon, the tests of that suite that run for the row
+(``top:FetchBusErrorTest+RegisterAccessTest``). ``dv/mutants/draw.py`` draws the lines and picks each
+fault from a fixed list of operators, and later draws only add rows. A row whose line is gone leaves the
+table and one row is drawn in its place. ``python3 -m dv.mutants.run`` applies each fault to its own copy
+of the repository and runs that test, and ``make mutants`` runs every row. ``dv/mutants/results.tsv``
+keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving
+fault: proved equivalent, or waived with a reason, at most two.
 
 Models and proofs
 -----------------
