@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-w SECONDS] ORIGINAL_TREE MUTANT_TREE OUT_DIR
+# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-w SECONDS] ORIGINAL_TREE MUTANT_TREE OUT_DIR
 # without -t the top is ery_leaf_stage_tb at SIZE=1 TREE=1 with its unit wrapper
 # a refused mutant exits 3 and a refused reference 4, as the checker does for its own inputs
 set -euo pipefail
@@ -8,13 +8,15 @@ top=
 params=()
 sources=()
 reset=
+control_rule=on
 budget=600
-while getopts "t:G:s:r:w:" option; do
+while getopts "t:G:s:r:cw:" option; do
   case $option in
     t) top=$OPTARG ;;
     G) params+=("$OPTARG") ;;
     s) sources+=("$OPTARG") ;;
     r) reset=$OPTARG ;;
+    c) control_rule=off ;;
     w) budget=$OPTARG ;;
     *) exit 4 ;;
   esac
@@ -73,6 +75,9 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   else
     echo "mode: replace"
   fi
+  # -c drops the guard against pulses on clocks and clears, which the top fails because the second
+  # stage of its reset synchronizer finds no partner of its own in the reference
+  [ $control_rule = on ] || echo "control_rule: off"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
