@@ -1,0 +1,211 @@
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from dv.unit.common import CheckError, reset, read, start_clock
+
+ENTRY_BYTES = 16
+ID_CPL = 1
+OP_FENCE = 0x06
+OP_FLUSH = 0x08
+OPCODES = [op for op in range(0x80) if op not in (OP_FENCE, OP_FLUSH)]
+STATUSES = list(range(0x13))
+WATCHDOG_CYCLES = 3000
+SEED_OFFSET = 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
+
+
+def entry_of(record, phase):
+    cmd_id, status, opcode = record
+    return cmd_id | (status << 16) | (opcode << 24) | (phase << 31)
+
+
+class CompletionBench:
+    """Pushes completion records faster than the host consumes them, with a write slave behind the writer."""
+
+    def __init__(self, dut, seed, base, size_log2, latency):
+        self.dut = dut
+        self.rng = random.Random(seed + SEED_OFFSET)
+        self.base = base
+        self.size = 1 << size_log2
+        self.size_log2 = size_log2
+        self.latency = latency
+        self.memory = {}
+        self.records = []
+        self.written = 0
+        self.consumed = 0
+        self.responded = 0
+        self.written_pulses = 0
+        self.peak_unconsumed = 0
+        self.addresses = deque()
+        self.data = deque()
+        self.responses = deque()
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.cpl_base.value = self.base
+        dut.cpl_size_log2.value = self.size_log2
+        dut.cpl_head.value = 0
+        dut.cpl_valid.value = 0
+        dut.cpl_cmd_id.value = 0
+        dut.cpl_status.value = 0
+        dut.cpl_opcode.value = 0
+        dut.awready.value = 0
+        dut.wready.value = 0
+        dut.bid.value = ID_CPL
+        dut.bresp.value = 0
+        dut.bvalid.value = 0
+        await start_clock(dut)
+        await reset(dut)
+
+    def phase_of(self, number):
+        return int((number // self.size) % 2 == 0)
+
+    # write slave
+    def take_address(self):
+        dut = self.dut
+        address = read(dut.awaddr)
+        if read(dut.awid) != ID_CPL or read(dut.awlen) != 0 or read(dut.awsize) != 4 or read(dut.awburst) != 1:
+            raise CheckError(f"completion write at {address:#x} has id {read(dut.awid)}, len {read(dut.awlen)}, "
+                             f"size {read(dut.awsize)}, burst {read(dut.awburst)}")
+        self.addresses.append(address)
+
+    def take_data(self):
+        dut = self.dut
+        if not read(dut.wlast):
+            raise CheckError("completion write beat without wlast")
+        self.data.append((read(dut.wdata), read(dut.wstrb)))
+
+    def land(self):
+        while self.addresses and self.data:
+            address = self.addresses.popleft()
+            data, strobes = self.data.popleft()
+            number = self.written
+            index = number % self.size
+            expected_address = self.base + index * ENTRY_BYTES
+            if address != expected_address:
+                raise CheckError(f"completion {number} written at {address:#x}, expected {expected_address:#x}")
+            if number >= len(self.records):
+                raise CheckError(f"completion {number} written, only {len(self.records)} pushed")
+
+            # full when one more entry would make CPL_TAIL equal CPL_HEAD
+            unconsumed = number - self.consumed
+            if unconsumed > self.size - 2:
+                raise CheckError(f"completion {number} written to entry {index} with the host at "
+                                 f"{self.consumed % self.size}, the ring is full")
+            self.peak_unconsumed = max(self.peak_unconsumed, unconsumed + 1)
+
+            low = address & ENTRY_BYTES
+            expected_strobes = 0xFFFF0000 if low else 0x0000FFFF
+            if strobes != expected_strobes:
+                raise CheckError(f"completion {number} at {address:#x} has strobes {strobes:#010x}")
+            expected = entry_of(self.records[number], self.phase_of(number))
+            halves = (data & ((1 << 128) - 1), data >> 128)
+            if halves != (expected, expected):
+                raise CheckError(f"completion {number} has data {data:#066x}, expected {expected:#034x} in both halves")
+
+            self.memory[index] = halves[1 if low else 0]
+            self.written += 1
+            self.responses.append(self.cycle + self.latency)
+
+    def drive_response(self):
+        dut = self.dut
+        if self.responses and self.responses[0] <= self.cycle:
+            self.responses.popleft()
+            dut.bvalid.value = 1
+            self.responded += 1
+        else:
+            dut.bvalid.value = 0
+
+    # host consumer
+    def consume(self, count):
+        for _ in range(count):
+            index = self.consumed % self.size
+            entry = self.memory.get(index)
+            if entry is None or (entry >> 31) & 1 != self.phase_of(self.consumed):
+                break
+            if entry != entry_of(self.records[self.consumed], self.phase_of(self.consumed)):
+                raise CheckError(f"entry {index} holds {entry:#034x} when the host reads completion {self.consumed}")
+            self.consumed += 1
+        self.dut.cpl_head.value = self.consumed % self.size
+
+    async def run(self, total, hold_range, consume_range, push_rate):
+        dut = self.dut
+        hold = 0
+        last_progress = 0
+
+        while self.consumed < total:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.written_pulses += read(dut.cpl_written)
+            written_before = self.written
+
+            # producer ignores the credit
+            push = len(self.records) < total and read(dut.cpl_ready) and self.rng.random() < push_rate
+            dut.cpl_valid.value = int(push)
+            if push:
+                record = (self.rng.getrandbits(16), self.rng.choice(STATUSES), self.rng.choice(OPCODES))
+                dut.cpl_cmd_id.value = record[0]
+                dut.cpl_status.value = record[1]
+                dut.cpl_opcode.value = record[2]
+                self.records.append(record)
+
+            awready = int(self.rng.random() < 0.7)
+            wready = int(self.rng.random() < 0.7)
+            if awready and read(dut.awvalid):
+                self.take_address()
+            if wready and read(dut.wvalid):
+                self.take_data()
+            dut.awready.value = awready
+            dut.wready.value = wready
+            self.land()
+            self.drive_response()
+
+            if hold:
+                hold -= 1
+            else:
+                self.consume(self.rng.randint(*consume_range))
+                hold = self.rng.randint(*hold_range)
+
+            if self.written != written_before:
+                last_progress = self.cycle
+            if self.cycle - last_progress > WATCHDOG_CYCLES + hold_range[1]:
+                raise CheckError(f"no completion written for {WATCHDOG_CYCLES} cycles after {self.written}")
+
+        await FallingEdge(dut.clk)
+        dut.cpl_valid.value = 0
+        for _ in range(self.latency + 20):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.written_pulses += read(dut.cpl_written)
+            self.drive_response()
+
+        if self.written != total or self.responded != total or self.written_pulses != total:
+            raise CheckError(f"{self.written} written, {self.responded} answered, {self.written_pulses} "
+                             f"cpl_written pulses for {total} completions")
+        if read(dut.cpl_tail) != total % self.size or not read(dut.idle):
+            raise CheckError(f"CPL_TAIL is {read(dut.cpl_tail)} after {total} completions")
+        dut._log.info(f"{total} completions, at most {self.peak_unconsumed} unconsumed")
+
+
+@cocotb.test()
+async def test_cpl_full_ring(dut):
+    """a 16-entry ring with the host holding CPL_HEAD back while the buffer fills"""
+    bench = CompletionBench(dut, seed=21, base=0x4000_0000, size_log2=4, latency=20)
+    await bench.start()
+    await bench.run(total=800, hold_range=(50, 400), consume_range=(1, 16), push_rate=0.9)
+    if bench.peak_unconsumed != bench.size - 1:
+        raise CheckError(f"at most {bench.peak_unconsumed} entries unconsumed, the ring was never full")
+
+
+@cocotb.test()
+async def test_cpl_page_carry(dut):
+    """a 512-entry ring across a 1 MB line, with slow responses and long host stalls"""
+    bench = CompletionBench(dut, seed=22, base=0x2_000F_F000, size_log2=9, latency=60)
+    await bench.start()
+    await bench.run(total=2000, hold_range=(300, 1200), consume_range=(50, 300), push_rate=0.95)
+    if bench.peak_unconsumed != bench.size - 1:
+        raise CheckError(f"at most {bench.peak_unconsumed} entries unconsumed, the ring was never full")
