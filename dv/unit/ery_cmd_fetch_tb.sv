@@ -1,43 +1,43 @@
 module ery_cmd_fetch_tb #(
     parameter int unsigned SIZE = 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            enable,
-    input  logic                            init_done,
-    input  logic [                    63:0] cmd_base,
-    input  logic [                     4:0] cmd_size_log2,
-    input  logic [                    15:0] cmd_tail,
-    input  logic [                    15:0] cpl_credit,
-    input  logic                            cpl_accepted,
-    output logic [                     3:0] arid,
-    output logic [                    63:0] araddr,
-    output logic [                     7:0] arlen,
-    output logic [                     2:0] arsize,
-    output logic [                     1:0] arburst,
-    output logic                            arvalid,
-    input  logic                            arready,
-    input  logic [                     3:0] rid,
-    input  logic [                   255:0] rdata,
-    input  logic [                     1:0] rresp,
-    input  logic                            rlast,
-    input  logic                            rvalid,
-    output logic                            rready,
-    output logic                            cmd_valid,
-    input  logic                            cmd_ready,
-    output logic [      ery_pkg::CMD_W-1:0] cmd_data,
-    output logic [                    15:0] cmd_index,
-    output logic                            cmd_bus_error,
-    output logic [                    15:0] cmd_head,
-    output logic                            idle
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      enable,
+    input  logic                      init_done,
+    input  logic [              63:0] cmd_base,
+    input  logic [               4:0] cmd_size_log2,
+    input  logic [              15:0] cmd_tail,
+    input  logic [              15:0] cpl_credit,
+    input  logic                      cpl_accepted,
+    output logic [               3:0] arid,
+    output logic [              63:0] araddr,
+    output logic [               7:0] arlen,
+    output logic [               2:0] arsize,
+    output logic [               1:0] arburst,
+    output logic                      arvalid,
+    input  logic                      arready,
+    input  logic [               3:0] rid,
+    input  logic [             255:0] rdata,
+    input  logic [               1:0] rresp,
+    input  logic                      rlast,
+    input  logic                      rvalid,
+    output logic                      rready,
+    output logic                      cmd_valid,
+    input  logic                      cmd_ready,
+    output logic [ery_pkg::CMD_W-1:0] cmd_data,
+    output logic [              15:0] cmd_index,
+    output logic                      cmd_bus_error,
+    output logic [              15:0] cmd_head,
+    output logic                      idle
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
 
-  ery_pkg::reg_cfg_t reg_cfg;
-  logic              arlock;
-  logic [       3:0] arcache;
-  logic [       2:0] arprot;
+  ery_pkg::reg_cfg_t       reg_cfg;
+  logic                    arlock;
+  logic              [3:0] arcache;
+  logic              [2:0] arprot;
 
   always_comb begin
     reg_cfg               = '0;
