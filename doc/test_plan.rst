@@ -72,6 +72,14 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_cmd_parse_tb``
      - reduced
      - ``dv/unit/test_cmd_parse.py``
+   * - ``cmd_fetch``
+     - ``ery_cmd_fetch_tb``
+     - reduced
+     - ``dv/unit/test_cmd_fetch.py``
+   * - ``cmd_cpl``
+     - ``ery_cmd_cpl_tb``
+     - reduced
+     - ``dv/unit/test_cmd_cpl.py``
    * - ``leaf_stage``
      - ``ery_leaf_stage_tb``
      - reduced
@@ -133,6 +141,9 @@ and checks that every burst leaves whole, the data follows the addresses, respon
 clients that always wait take turns.
 
 The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The
+unit testbench of the command fetch gives it a completion credit far above its buffer, so the buffer
+alone must bound its reads, and the one of the completion writer pushes records past the credit, so the
+writer alone must keep a full ring unwritten. The
 unit testbench of the leaf stage drives one slot per cycle and checks each key's tree result four cycles
 later.
 
@@ -629,6 +640,34 @@ later.
      - no push, commit or completion in reset, nothing from before the reset afterwards
      - reset in a stream under 50 % backpressure, then a fresh stream
      - model
+   * - ``cmd_fetch``
+     - ``test_fetch_parser_stalls``
+     - every command delivered once in ring order with its data and index, no read beyond ``CMD_TAIL``
+       or out of its 512-byte group, and never more than 128 commands requested and not yet taken,
+       with that bound reached
+     - a 512-entry ring across a 4 MB line, 2,000 commands, the parser stalled for 200 to 700 cycles
+       between runs of 20 to 300 commands, a completion credit of 4,000, read data 12 cycles after the
+       address
+     - host memory of the test
+   * - ``cmd_fetch``
+     - ``test_fetch_slow_memory``
+     - as above
+     - a 256-entry ring, 1,200 commands, read data 90 cycles after the address, credit 65,535, short
+       parser stalls
+     - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_full_ring``
+     - every completion written once in ring order with its phase, address, both halves of the data
+       and the strobes of its half, never into a full ring, and the ring filled
+     - a 16-entry ring, 800 records pushed at 90 % of cycles past the credit, ``CPL_HEAD`` held for 50
+       to 400 cycles between reads of 1 to 16 entries by phase
+     - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_page_carry``
+     - as above, across the 1 MB line of the address carry
+     - a 512-entry ring at 0x2000FF000, 2,000 records, responses 60 cycles after the data,
+       ``CPL_HEAD`` held for 300 to 1,200 cycles
+     - host memory of the test
    * - ``leaf_stage``
      - ``latency_and_single_hit``
      - a written rule hit by the next key on its row exactly four cycles after it enters, and only then

@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub
+SUITES := top top_full update protect stats_top cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -35,6 +35,16 @@ cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb
 cmd_parse_PARAMS := SIZE=1
 cmd_parse_SOURCES := dv/unit/ery_cmd_parse_tb.sv
+
+cmd_fetch_MODULE := dv.unit.test_cmd_fetch
+cmd_fetch_TOPLEVEL := ery_cmd_fetch_tb
+cmd_fetch_PARAMS := SIZE=1
+cmd_fetch_SOURCES := dv/unit/ery_cmd_fetch_tb.sv
+
+cmd_cpl_MODULE := dv.unit.test_cmd_cpl
+cmd_cpl_TOPLEVEL := ery_cmd_cpl_tb
+cmd_cpl_PARAMS := SIZE=1
+cmd_cpl_SOURCES := dv/unit/ery_cmd_cpl_tb.sv
 
 leaf_stage_MODULE := dv.unit.test_leaf_stage
 leaf_stage_TOPLEVEL := ery_leaf_stage_tb
