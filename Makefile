@@ -69,12 +69,12 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 
 .PHONY: $(LINT_RUNS)
 
-# mutants of the units whose own testbenches pass; each row runs on a copy of the repository
-MUTANT_SUITES := cmd_parse,leaf_stage
+# mutants of every unit whose tests pass; each row runs on a copy of the repository
+MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
+	$(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants --jobs $(TEST_JOBS) \
 	  --results $(BUILD)/mutants/results.tsv
 
 # murphi models, outside CI
