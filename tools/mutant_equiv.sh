@@ -67,7 +67,8 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(for l in $cells $macros; do printf "'%s', " $l; done | sed 's/, $//')]"
   # a named reset starts both designs from it, because without one the mutant may power up in a
-  # state that the reset never reaches
+  # state that the reset never reaches. do not name one for ery_pce_top, where the unchanged RTL
+  # is then reported to differ from itself at a register file's write data.
   if [ -n "$reset" ]; then
     echo "mode: reset"
     echo "reset: {$reset: 0}"
