@@ -15,6 +15,7 @@ package ery_pkg;
     int unsigned ovf_mask_fifo_depth;
     int unsigned cpl_entries;
     int unsigned cmd_buf_entries;
+    int unsigned read_entries;
     int unsigned flop_ram_max_bits;
   } ery_cfg_t;
 
@@ -35,6 +36,7 @@ package ery_pkg;
       ovf_mask_fifo_depth: 64,
       cpl_entries: 128,
       cmd_buf_entries: 128,
+      read_entries: 4,
       flop_ram_max_bits: 4096
   };
 
@@ -52,6 +54,7 @@ package ery_pkg;
       ovf_mask_fifo_depth: 16,
       cpl_entries: 128,
       cmd_buf_entries: 128,
+      read_entries: 4,
       flop_ram_max_bits: 4096
   };
 
@@ -120,7 +123,9 @@ package ery_pkg;
         && cfg.ovf_mask_fifo_depth >= cfg.max_batch
         && cfg.cpl_entries >= 64
         && cfg.cpl_entries > cfg.max_batch
-        && cfg.cpl_entries <= (1 << CPL_TAG_W);
+        && cfg.cpl_entries <= (1 << CPL_TAG_W)
+        && cfg.ovf_entries >= 1 && cfg.ovf_entries <= 128
+        && cfg.read_entries >= 1 && cfg.read_entries <= 8;
   endfunction
 
   // secded
@@ -244,6 +249,10 @@ package ery_pkg;
   localparam int unsigned OVF_R = secded_r(OVF_W);
   localparam int unsigned OVF_CW_W = secded_w(OVF_W);
 
+  // an overflow write token carries codeword bits above the mask, and the lane's mask side fifo
+  // holds codeword bits [KEY_W-1:0]
+  localparam int unsigned OVF_TOKEN_W = OVF_CW_W - KEY_W;
+
   // update tokens
   typedef enum logic [2:0] {
     TOK_NODE_WR = 3'd0,
@@ -270,6 +279,24 @@ package ery_pkg;
   } token_t;
 
   localparam int unsigned TOKEN_W = $bits(token_t);
+
+  // read token: the level selects the table, and data holds the lane and, for counters, the flow
+  // until a stage of the named lane replaces it with the captured codeword
+  localparam logic [LEVEL_W-1:0] READ_LEVEL_LEAF = 4'd12;
+  localparam logic [LEVEL_W-1:0] READ_LEVEL_COUNTER = 4'd13;
+  localparam logic [LEVEL_W-1:0] READ_LEVEL_MAP = 4'd14;
+  localparam logic [LEVEL_W-1:0] READ_LEVEL_OVERFLOW = 4'd15;
+
+  typedef struct packed {
+    logic              lane;
+    logic [FLOW_W-1:0] flow;
+  } read_arg_t;
+
+  localparam int unsigned READ_ARG_W = $bits(read_arg_t);
+
+  function automatic read_arg_t token_read_arg(token_t token);
+    return read_arg_t'(token.data[READ_ARG_W-1:0]);
+  endfunction
 
   // pipeline slot
   typedef enum logic [2:0] {
@@ -377,6 +404,12 @@ package ery_pkg;
     logic [SLOT_W-1:0]         fix_slot;
     logic [RULE_CW_W-1:0]      fix_codeword;
   } scrub_check_t;
+
+  // raw codeword of the row that a read token names, from the stage that holds it
+  typedef struct packed {
+    logic                 valid;
+    logic [RULE_CW_W-1:0] codeword;
+  } read_capture_t;
 
   // per-tree walk state, carried beside the lane's slot
   typedef struct packed {
@@ -637,10 +670,12 @@ package ery_pkg;
 
   // statistics operation of one slot, from the merger
   typedef struct packed {
-    logic              valid;
-    logic              flush;
-    logic [FLOW_W-1:0] flow;
-    logic [LEN_W-1:0]  length;
+    logic                 read;
+    logic [CPL_TAG_W-1:0] cpl_tag;
+    logic                 valid;
+    logic                 flush;
+    logic [FLOW_W-1:0]    flow;
+    logic [LEN_W-1:0]     length;
   } stats_op_t;
 
   // counter row of one flow in one bank, also the counts that a clear returns
@@ -666,5 +701,28 @@ package ery_pkg;
     logic [FLOW_W-1:0] flow;
     stats_counts_t     counts;
   } sweep_rsp_t;
+
+  // read-back: a read's request from the parser, and the codeword sources other than the lane exit
+  localparam int unsigned READ_TAG_W = 3;
+
+  typedef struct packed {
+    logic [CPL_TAG_W-1:0]  cpl_tag;
+    logic                  lane;
+    logic [TREE_W-1:0]     tree;
+    logic [LEVEL_W-1:0]    level;
+    logic [15:0]           row;
+    logic [SLOT_W-1:0]     slot;
+    logic [AXI_ADDR_W-1:0] addr;
+  } read_req_t;
+
+  typedef struct packed {
+    logic [CPL_TAG_W-1:0] cpl_tag;
+    logic [OVF_CW_W-1:0]  codeword;
+  } ovf_read_t;
+
+  typedef struct packed {
+    logic [CPL_TAG_W-1:0]         cpl_tag;
+    logic [1:0][COUNTER_CW_W-1:0] codeword;
+  } counter_read_t;
 
 endpackage

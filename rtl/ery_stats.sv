@@ -549,6 +549,8 @@ module ery_stats #(
 
   logic unused_stats;
   assign unused_stats = ^{
+    stats_op_i.read,
+    stats_op_i.cpl_tag,
     syndrome,
     err_any,
     op_carry_q.length,
