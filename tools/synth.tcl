@@ -33,7 +33,7 @@ read_sdc $arg(sdc)
 synthesize -effort medium
 
 # the estimate buffers wide nets as layout will; report_checks leaves them unbuffered
-report_estimate > $out/worst_paths.txt
+report_estimate -path_count 4 > $out/worst_paths.txt
 report_checks -path_count 20 > $out/unbuffered_paths.txt
 report_results > $out/results.txt
 report_design_area > $out/area.txt
