@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub
+SUITES := top top_full update protect stats_top cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -89,6 +89,11 @@ scrub_MODULE := dv.unit.test_scrub
 scrub_TOPLEVEL := ery_scrub_lane_tb
 scrub_PARAMS := SIZE=1
 scrub_SOURCES := dv/unit/ery_scrub_lane_tb.sv
+
+overflow_MODULE := dv.unit.test_overflow
+overflow_TOPLEVEL := ery_overflow_tb
+overflow_PARAMS := SIZE=1
+overflow_SOURCES := dv/unit/ery_overflow_tb.sv
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)

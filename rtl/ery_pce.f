@@ -12,6 +12,7 @@ ery_node_stage.sv
 ery_leaf_stage.sv
 ery_tree.sv
 ery_stats.sv
+ery_overflow.sv
 ery_merge.sv
 ery_lane.sv
 ery_scrub.sv

@@ -405,6 +405,14 @@ package ery_pkg;
     logic [RULE_CW_W-1:0]      fix_codeword;
   } scrub_check_t;
 
+  // overflow entry check of one scrub read, reported once the entry is corrected, marked or left
+  typedef struct packed {
+    logic valid;
+    logic single;
+    logic uncorrectable;
+    logic corrected;
+  } ovf_check_t;
+
   // raw codeword of the row that a read token names, from the stage that holds it
   typedef struct packed {
     logic                 valid;
