@@ -1275,7 +1275,10 @@ The registers are 32 bits wide at 4-byte offsets. Address bits [1:0] are ignored
 The slave takes one read and one write at a time and accepts a write's address and data in the same
 cycle. Reads of unmapped offsets return zero, writes to them and to read-only registers are ignored, and
 every response is OKAY. A write that the table says is ignored leaves the register unchanged and, for a
-doorbell, rings nothing.
+doorbell, rings nothing. Bits outside the fields of the table read as zero and are ignored on write. A
+rule that accepts or ignores a write tests the whole 32-bit value after the byte strobes, in which a byte
+whose strobe is clear keeps the register's present contents. A write of 0x102 to TOKEN_SHARE is
+therefore ignored.
 
 .. list-table::
    :header-rows: 1
@@ -1480,7 +1483,7 @@ doorbell, rings nothing.
      - ECC_CORRECTED
      - RO
      - 0
-     - rows rewritten by a scrub write
+     - rows corrected by scrubbing, a tree row by its scrub write and an overflow entry in place
    * - 0x14C
      - ECC_UNCORRECTED
      - RO
@@ -1495,7 +1498,7 @@ doorbell, rings nothing.
      - ELOG_POP
      - WO
      - 
-     - any write removes the oldest entry
+     - any write removes the oldest entry, whatever its data and strobes
    * - 0x208
      - ELOG_LOC
      - RO
@@ -1505,12 +1508,12 @@ doorbell, rings nothing.
      - ELOG_COUNT
      - RO
      - 0
-     - [15:0] repeats of the oldest entry, saturating
+     - [15:0] repeats of the oldest entry, saturating, zero when empty
    * - 0x210
      - ELOG_TIME
      - RO
      - 0
-     - timestamp of the oldest entry's first event
+     - timestamp of the oldest entry's first event, zero when empty
 
 Where two reset values are given, the first is for the full size and the second for the reduced size.
 Writes to a ring's base or size registers are ignored while ``CTRL.enable`` is set or
@@ -1531,8 +1534,10 @@ counter is 32 bits and wraps.
 Interrupts
 ~~~~~~~~~~
 
-An interrupt status bit is set by its event and cleared by writing one to it. An event in the same cycle
-as the clear leaves the bit set. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
+0 set. An event in the cycle in which the clearing write is accepted leaves the bit set. ``irq`` is high
+while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
+register of its own, so it follows a write to either in the cycle after the write is accepted.
 
 .. list-table::
    :header-rows: 1

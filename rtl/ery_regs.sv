@@ -92,8 +92,8 @@ module ery_regs #(
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4552_5950;
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [7:0] SHARE_RESET = 8'd8;
-  localparam logic [7:0] TOKEN_SHARE_MIN = 8'd2;
-  localparam logic [7:0] TOKEN_SHARE_MAX = 8'd255;
+  localparam logic [7:0] SHARE_MIN = 8'd2;
+  localparam logic [7:0] SHARE_MAX = 8'd255;
   localparam logic [4:0] CMD_SIZE_RESET = 5'd6;
   localparam logic [4:0] CMD_SIZE_MIN = 5'd6;
   localparam logic [4:0] CPL_SIZE_RESET = 5'd8;
@@ -310,13 +310,12 @@ module ery_regs #(
             inject_en_q <= write_value[1];
           end
           REG_TOKEN_SHARE: begin
-            if (write_value >= DATA_W'(TOKEN_SHARE_MIN)
-                && write_value <= DATA_W'(TOKEN_SHARE_MAX)) begin
+            if (write_value >= DATA_W'(SHARE_MIN) && write_value <= DATA_W'(SHARE_MAX)) begin
               token_share_q <= write_value[7:0];
             end
           end
           REG_MAINT_SHARE: begin
-            if (write_value >= DATA_W'(TOKEN_SHARE_MIN) && write_value <= DATA_W'(TOKEN_SHARE_MAX)) begin
+            if (write_value >= DATA_W'(SHARE_MIN) && write_value <= DATA_W'(SHARE_MAX)) begin
               maint_share_q <= write_value[7:0];
             end
           end
@@ -504,6 +503,7 @@ module ery_regs #(
   assign cpl_doorbell = cpl_doorbell_q;
 
   // assertions
+`ifndef SYNTHESIS
   aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
@@ -560,5 +560,17 @@ module ery_regs #(
   one_read_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !rvalid_q)
   else $error("ery_regs: read accepted while a response is pending");
+
+  for (genvar source = 0; source < IRQ_SOURCES; source++) begin : g_irq_checks
+    irq_event_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) irq_set[source] |=> irq_status_q[source])
+    else $error("ery_regs: interrupt event %0d lost", source);
+
+    irq_cleared_only_by_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        irq_status_q[source] && !irq_clear[source] |=> irq_status_q[source])
+    else $error("ery_regs: interrupt status %0d dropped without a clear", source);
+  end
+`endif
 
 endmodule
