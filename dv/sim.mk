@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow
+SUITES := top top_full update protect stats_top readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -30,6 +30,11 @@ stats_top_MODULE := dv.tests.test_stats_top
 stats_top_TOPLEVEL := ery_pce_top
 stats_top_PARAMS := SIZE=1
 stats_top_RANDOM_INIT := ery_pce_top
+
+readback_MODULE := dv.tests.test_read
+readback_TOPLEVEL := ery_pce_top
+readback_PARAMS := SIZE=1
+readback_RANDOM_INIT := ery_pce_top
 
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb

@@ -15,7 +15,8 @@ def _inject(command, count, position0, position1):
 
 
 def validator_cases():
-    """(name, command, inject_en, status) for the reduced configuration and the current build."""
+    """(name, command, inject_en, status) of single ring entries, for the reduced configuration and the
+    complete block."""
     split = Node(NodeKind.SPLIT_NODE, 9, 0x7FFF, 0)
     leaf = Node(NodeKind.LEAF, 0, 0, 3)
     rule = Rule(5, Key(src_port=0x5000), Lengths(src_port=4))
@@ -29,10 +30,6 @@ def validator_cases():
         ("opcode 0xff", Command(0xFF, tree=15), False, S.BAD_OPCODE),
         ("lone overflow mask", Command(Opcode.OVF_MASK), False, S.BAD_OPCODE),
         ("undefined opcode chained", Command(0x09, chain=1), False, S.BAD_OPCODE),
-        ("overflow write", ovf_write(3, OverflowEntry(1, 7, 1, 1))[0], False, S.NOT_SUPPORTED),
-        ("overflow write reserved", _with(ovf_write(3, OverflowEntry(1, 7, 1, 1))[0], 1, 0), False,
-         S.NOT_SUPPORTED),
-        ("overflow write chained", ovf_write(3, OverflowEntry(1, 7, 1, 1), chain=1)[0], False, S.NOT_SUPPORTED),
         ("root split", node_write(0, 0, 0, split), False, S.OK),
         ("node slot field", Command(Opcode.NODE_WR, slot=1), False, S.RESERVED),
         ("node flow field", Command(Opcode.NODE_WR, flow=1), False, S.RESERVED),
@@ -119,9 +116,42 @@ def validator_cases():
         ("flush", flush(3), False, S.OK),
         ("flush flow 1024", flush(1024), False, S.BAD_FLOW),
         ("flush chained", Command(Opcode.FLUSH, chain=1, flow=3), False, S.BAD_BATCH),
-        ("read", read(0, 1, 1, 0, 1, 0x1000), False, S.NOT_SUPPORTED),
-        ("read unaligned", read(0, 1, 1, 0, 1, 0x1010), False, S.NOT_SUPPORTED),
-        ("read chained", Command(**{**read(0, 1, 1, 0, 1, 0x1000).__dict__, "chain": 1}), False, S.NOT_SUPPORTED),
+        ("read", read(0, 1, 1, 0, 1, 0x1000), False, S.OK),
+        ("read root", read(3, 0, 0, 0, 0, 0x1000), False, S.OK),
+        ("read root row 1", read(3, 0, 1, 0, 0, 0x1000), False, S.BAD_ROW),
+        ("read level 4 row 15", read(0, 4, 15, 0, 1, 0x1000), False, S.OK),
+        ("read level 4 row 16", read(0, 4, 16, 0, 1, 0x1000), False, S.BAD_ROW),
+        ("read level 5", read(0, 5, 0, 0, 0, 0x1000), False, S.BAD_LEVEL),
+        ("read level 11", read(0, 11, 0, 0, 0, 0x1000), False, S.BAD_LEVEL),
+        ("read tree 4", read(4, 1, 0, 0, 0, 0x1000), False, S.BAD_TREE),
+        ("read tree before level", read(5, 7, 0, 0, 0, 0x1000), False, S.BAD_TREE),
+        ("read node slot field", read(0, 2, 3, 7, 0, 0x1000), False, S.OK),
+        ("read leaf", read(3, 12, 31, 7, 0, 0x1000), False, S.OK),
+        ("read leaf row 32", read(0, 12, 32, 0, 0, 0x1000), False, S.BAD_ROW),
+        ("read leaf tree 4", read(4, 12, 0, 0, 0, 0x1000), False, S.BAD_TREE),
+        ("read counters", read(0, 13, 1023, 0, 1, 0x1000), False, S.OK),
+        ("read counters flow 1024", read(0, 13, 1024, 0, 0, 0x1000), False, S.BAD_FLOW),
+        ("read counters flow 0xffff", read(0, 13, 0xFFFF, 0, 0, 0x1000), False, S.BAD_FLOW),
+        ("read counters tree and slot", read(15, 13, 5, 7, 0, 0x1000), False, S.OK),
+        ("read tree map", read(0, 14, 0, 0, 1, 0x1000), False, S.OK),
+        ("read tree map row 1", read(0, 14, 1, 0, 0, 0x1000), False, S.BAD_ROW),
+        ("read tree map tree 9", read(9, 14, 0, 5, 0, 0x1000), False, S.OK),
+        ("read overflow 15", read(0, 15, 15, 0, 1, 0x1000), False, S.OK),
+        ("read overflow 16", read(0, 15, 16, 0, 0, 0x1000), False, S.BAD_ROW),
+        ("read overflow tree 15", read(15, 15, 0, 3, 0, 0x1000), False, S.OK),
+        ("read unaligned", read(0, 1, 1, 0, 1, 0x1010), False, S.RESERVED),
+        ("read address bit 5", read(0, 1, 1, 0, 1, 0x1020), False, S.RESERVED),
+        ("read address top bit", read(0, 1, 1, 0, 1, 1 << 63), False, S.OK),
+        ("read flow field", _with(read(0, 1, 1, 0, 1, 0x1000), 3, 0), False, S.RESERVED),
+        ("read inject field", _inject(read(0, 1, 1, 0, 1, 0x1000), 1, 3, 0), True, S.RESERVED),
+        ("read dw1 bit 28", _with(read(0, 1, 1, 0, 1, 0x1000), 1, 28), False, S.RESERVED),
+        ("read dw6", _with(read(0, 1, 1, 0, 1, 0x1000), 6, 0), False, S.RESERVED),
+        ("reserved before read tree", _with(read(5, 1, 0, 0, 0, 0x1000), 3, 16), False, S.RESERVED),
+        ("read chained", Command(**{**read(0, 1, 1, 0, 1, 0x1000).__dict__, "chain": 1}), False, S.BAD_BATCH),
+        ("level before chained read", Command(**{**read(0, 9, 0, 0, 0, 0x1000).__dict__, "chain": 1}), False,
+         S.BAD_LEVEL),
+        ("flow before chained read", Command(**{**read(0, 13, 2000, 0, 0, 0x1000).__dict__, "chain": 1}), False,
+         S.BAD_FLOW),
     ]
     return cases
 
@@ -152,37 +182,40 @@ def complete_build_cases():
 
 
 def sequence_cases():
-    """(name, [(entry, bus_error)], [(cmd_id, status, opcode)]) whose outcome depends on ring order.
-
-    For the current build, in which every ring entry is a command of its own and batches are built.
-    """
+    """(name, [(entry, bus_error)], [(cmd_id, status, opcode)]) whose outcome depends on ring order, for the
+    complete block."""
     first, second = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=11)
     mask = Command(Opcode.OVF_MASK, 12)
     leaf = node_write(0, 1, 0, Node(NodeKind.LEAF, 0, 0, 3), cmd_id=13)
     garbage = Command(0xFF, 0x77, 1, tree=15, extra=1 << 300)
     chained_first = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=11, chain=1)[0]
+    reserved_first = _with(ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=18)[0], 1, 0)
 
     def chained(cmd_id):
         return slot_write(0, 2, cmd_id % 8, cmd_id=cmd_id, chain=1)
 
+    def read_node(cmd_id, chain=0):
+        return Command(**{**read(1, 2, 3, 0, cmd_id % 2, 0x2000, cmd_id).__dict__, "chain": chain})
+
     return [
-        ("overflow pair", [(first, False), (second, False)],
-         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.NOT_SUPPORTED, Opcode.OVF_MASK)]),
+        ("overflow pair", [(first, False), (second, False)], [(11, S.OK, Opcode.OVF_WR)]),
         ("overflow mask after nop", [(nop(14), False), (mask, False)],
          [(14, S.OK, Opcode.NOP), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
-        ("second overflow mask", [(first, False), (mask, False), (mask, False)],
-         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (12, S.NOT_SUPPORTED, Opcode.OVF_MASK),
-          (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
-        ("overflow write then node", [(first, False), (leaf, False)],
-         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (13, S.OK, Opcode.NODE_WR)]),
+        ("overflow mask with an id", [(first, False), (mask, False), (mask, False)],
+         [(11, S.RESERVED, Opcode.OVF_WR), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
+        ("overflow write reserved", [(reserved_first, False), (second, False), (nop(19), False)],
+         [(18, S.RESERVED, Opcode.OVF_WR), (19, S.OK, Opcode.NOP)]),
+        ("overflow write then node", [(first, False), (leaf, False), (nop(14), False)],
+         [(11, S.BAD_OPCODE, Opcode.OVF_WR), (14, S.OK, Opcode.NOP)]),
+        ("overflow pairs back to back", [(first, False), (second, False), (first, False), (second, False)],
+         [(11, S.OK, Opcode.OVF_WR), (11, S.OK, Opcode.OVF_WR)]),
         ("bus error on a good write", [(leaf, True), (nop(15), False), (nop(16), False)],
          [(0, S.BUS_ERROR, 0), (15, S.BATCH_ABORTED, Opcode.NOP), (16, S.OK, Opcode.NOP)]),
         ("bus error on garbage", [(garbage, True)], [(0, S.BUS_ERROR, 0)]),
-        ("bus error before overflow mask", [(first, True), (mask, False), (mask, False)],
-         [(0, S.BUS_ERROR, 0), (12, S.BATCH_ABORTED, Opcode.OVF_MASK), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
-        ("bus error on overflow mask", [(first, False), (mask, True), (leaf, False), (leaf, False)],
-         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.BUS_ERROR, 0), (13, S.BATCH_ABORTED, Opcode.NODE_WR),
-          (13, S.OK, Opcode.NODE_WR)]),
+        ("bus error before overflow mask", [(first, True), (second, False), (mask, False)],
+         [(0, S.BUS_ERROR, 0), (0, S.BATCH_ABORTED, Opcode.OVF_MASK), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
+        ("bus error on overflow mask", [(first, False), (second, True), (leaf, False), (leaf, False)],
+         [(0, S.BUS_ERROR, 0), (13, S.BATCH_ABORTED, Opcode.NODE_WR), (13, S.OK, Opcode.NODE_WR)]),
         ("batch of three", [(chained(20), False), (chained(21), False), (slot_write(0, 2, 0, cmd_id=22), False)],
          [(20, S.OK, Opcode.SLOT_WR), (21, S.OK, Opcode.SLOT_WR), (22, S.OK, Opcode.SLOT_WR)]),
         ("batch ended by a fence", [(chained(23), False), (map_write(0b0111, 24, 1), False), (fence(25), False)],
@@ -202,7 +235,7 @@ def sequence_cases():
          [(35, S.BATCH_ABORTED, Opcode.SLOT_WR), (36, S.BAD_BATCH, Opcode.FENCE),
           (13, S.BATCH_ABORTED, Opcode.NODE_WR)]),
         ("chained overflow write", [(chained_first, False), (second, False), (leaf, False)],
-         [(11, S.NOT_SUPPORTED, Opcode.OVF_WR), (0, S.BATCH_ABORTED, Opcode.OVF_MASK), (13, S.OK, Opcode.NODE_WR)]),
+         [(11, S.OK, Opcode.OVF_WR), (13, S.OK, Opcode.NODE_WR)]),
         ("bus error in a batch", [(chained(37), False), (chained(38), True), (chained(39), False), (leaf, False),
                                   (nop(17), False)],
          [(37, S.BATCH_ABORTED, Opcode.SLOT_WR), (0, S.BUS_ERROR, 0), (39, S.BATCH_ABORTED, Opcode.SLOT_WR),
@@ -219,4 +252,40 @@ def sequence_cases():
          [(80 + i, S.BATCH_ABORTED, Opcode.SLOT_WR) for i in range(16)] + [(96, S.BATCH_TOO_LONG, Opcode.FENCE)]),
         ("nop after the largest batch", [(chained(100 + i), False) for i in range(16)] + [(nop(116), False)],
          [(100 + i, S.OK, Opcode.SLOT_WR) for i in range(16)] + [(116, S.OK, Opcode.NOP)]),
+        ("read after a chained write", [(chained(120), False), (read_node(121), False), (nop(122), False)],
+         [(120, S.BATCH_ABORTED, Opcode.SLOT_WR), (121, S.BAD_BATCH, Opcode.READ), (122, S.OK, Opcode.NOP)]),
+        ("read after two chained writes", [(chained(123), False), (map_write(0b0111, 124, 1), False),
+                                           (read_node(125), False), (leaf, False)],
+         [(123, S.BATCH_ABORTED, Opcode.SLOT_WR), (124, S.BATCH_ABORTED, Opcode.MAP_WR),
+          (125, S.BAD_BATCH, Opcode.READ), (13, S.OK, Opcode.NODE_WR)]),
+        ("chained read", [(read_node(126, chain=1), False), (leaf, False), (nop(127), False)],
+         [(126, S.BAD_BATCH, Opcode.READ), (13, S.BATCH_ABORTED, Opcode.NODE_WR), (127, S.OK, Opcode.NOP)]),
+        ("chained read after a chained write", [(chained(128), False), (read_node(129, chain=1), False),
+                                                (chained(130), False), (nop(131), False), (nop(132), False)],
+         [(128, S.BATCH_ABORTED, Opcode.SLOT_WR), (129, S.BAD_BATCH, Opcode.READ),
+          (130, S.BATCH_ABORTED, Opcode.SLOT_WR), (131, S.BATCH_ABORTED, Opcode.NOP), (132, S.OK, Opcode.NOP)]),
+        ("read after a failed chained write", [(slot_write(0, 32, 0, cmd_id=133, chain=1), False),
+                                               (read_node(134), False), (read_node(135), False)],
+         [(133, S.BAD_ROW, Opcode.SLOT_WR), (134, S.BATCH_ABORTED, Opcode.READ), (135, S.OK, Opcode.READ)]),
+        ("read after a chained nop", [(Command(Opcode.NOP, 136, 1), False), (read_node(137), False)],
+         [(136, S.BAD_BATCH, Opcode.NOP), (137, S.BATCH_ABORTED, Opcode.READ)]),
+        ("read after a bus error", [(nop(138), True), (read_node(139), False), (read_node(140), False)],
+         [(0, S.BUS_ERROR, 0), (139, S.BATCH_ABORTED, Opcode.READ), (140, S.OK, Opcode.READ)]),
+        ("read with a bus error", [(chained(141), False), (read_node(142), True), (read_node(143), False)],
+         [(141, S.BATCH_ABORTED, Opcode.SLOT_WR), (0, S.BUS_ERROR, 0), (143, S.BATCH_ABORTED, Opcode.READ)]),
+        ("read just after a batch", [(chained(144), False), (slot_write(0, 2, 1, cmd_id=145), False),
+                                     (read_node(146), False)],
+         [(144, S.OK, Opcode.SLOT_WR), (145, S.OK, Opcode.SLOT_WR), (146, S.OK, Opcode.READ)]),
+        ("read just before a batch", [(read_node(147), False), (chained(148), False),
+                                      (slot_write(0, 2, 1, cmd_id=149), False)],
+         [(147, S.OK, Opcode.READ), (148, S.OK, Opcode.SLOT_WR), (149, S.OK, Opcode.SLOT_WR)]),
+        ("reads back to back", [(read_node(150), False), (read(0, 13, 7, 0, 1, 0x2040, 151), False),
+                                (read(0, 14, 0, 0, 0, 0x2080, 152), False)],
+         [(150, S.OK, Opcode.READ), (151, S.OK, Opcode.READ), (152, S.OK, Opcode.READ)]),
+        ("read after the largest batch",
+         [(chained(160 + i), False) for i in range(16)] + [(read_node(176), False), (nop(177), False)],
+         [(160 + i, S.BATCH_ABORTED, Opcode.SLOT_WR) for i in range(16)]
+         + [(176, S.BAD_BATCH, Opcode.READ), (177, S.OK, Opcode.NOP)]),
+        ("read after a chained overflow write", [(chained_first, False), (second, False), (read_node(153), False)],
+         [(11, S.BATCH_ABORTED, Opcode.OVF_WR), (153, S.BAD_BATCH, Opcode.READ)]),
     ]

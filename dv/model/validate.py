@@ -24,6 +24,7 @@ BUILD_NOW = Build(
     pair_overflow=False,
 )
 BUILD_COMPLETE = Build(frozenset(Opcode) - {Opcode.OVF_MASK}, batches=True)
+BUILD_READS = Build(BUILD_NOW.opcodes | {Opcode.READ}, batches=True, pair_overflow=False)
 
 TOKEN_OPCODES = frozenset(
     {Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.OVF_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.READ, Opcode.FLUSH}
@@ -32,6 +33,8 @@ UNCHAINABLE = frozenset({Opcode.NOP, Opcode.FENCE, Opcode.READ, Opcode.FLUSH})
 
 # read-back level codes besides the node levels, the same at every size
 READ_LEVEL_LEAF = 12
+READ_LEVEL_COUNTER = 13
+READ_LEVEL_MAP = 14
 READ_LEVEL_OVERFLOW = 15
 
 
@@ -155,6 +158,14 @@ def _field_status(command, cfg, inject_en):
         return None
 
     if opcode == Opcode.READ:
+        if command.level == READ_LEVEL_COUNTER:
+            if command.row >= cfg.flows:
+                return CmdStatus.BAD_FLOW
+            return None
+        if command.level == READ_LEVEL_MAP:
+            if command.row != 0:
+                return CmdStatus.BAD_ROW
+            return None
         if command.level == READ_LEVEL_OVERFLOW:
             if command.row >= cfg.ovf_entries:
                 return CmdStatus.BAD_ROW
@@ -202,7 +213,8 @@ def check_command(command, cfg, inject_en=False, build=BUILD_NOW, second=None, *
     An overflow write of a pairing build passes its OVF_MASK entry as `second`. `follows_ovf_wr` says
     that the entry before this one in the ring was an OVF_WR (it decides an OVF_MASK of a build without
     pairing), `bus_error` that the fetch of the entry (either entry of a pair) returned an error, and
-    `batch_tokens` the tokens already held by the open batch, for BATCH_TOO_LONG.
+    `batch_tokens` the tokens already held by the open batch, for BATCH_TOO_LONG and for a READ inside a
+    batch.
     """
     if bus_error:
         return CmdStatus.BUS_ERROR
@@ -223,6 +235,10 @@ def check_command(command, cfg, inject_en=False, build=BUILD_NOW, second=None, *
     if status is not None:
         return status
 
+    # A read never joins a batch, so it is never too long for one. Only writes can be chained, so an
+    # open batch always holds a token.
+    if opcode == Opcode.READ and (command.chain or batch_tokens):
+        return CmdStatus.BAD_BATCH
     if batch_tokens is not None and opcode in TOKEN_OPCODES and batch_tokens + 1 > cfg.max_batch:
         return CmdStatus.BATCH_TOO_LONG
     if command.chain and opcode in UNCHAINABLE:

@@ -8,6 +8,7 @@ AXI_ID_READ = 2
 AXI_ID_EXPORT = 3
 SIZE_CPL = 4
 SIZE_EXPORT = 5
+SIZE_READ = 5
 FULL_STROBE = (1 << RECORD_BYTES) - 1
 
 
@@ -135,7 +136,7 @@ class ExportRing(Agent):
 
 
 # The write address and response channels of the AXI4 master. Export records are single 32-byte beats
-# with ID 3, completions single 16-byte beats with ID 1, and read-back is absent from this build.
+# with ID 3, completions single 16-byte beats with ID 1 and read-back data two 32-byte beats with ID 2.
 class WriteChannelMonitor(Agent):
     def __init__(self, bench, export):
         super().__init__(bench)
@@ -144,8 +145,8 @@ class WriteChannelMonitor(Agent):
         self.aw = {name: Port(getattr(dut, f"m_axi_aw{name}")) for name in ("id", "addr", "len", "size", "valid",
                                                                             "ready")}
         self.b = {name: Port(getattr(dut, f"m_axi_b{name}")) for name in ("id", "valid", "ready")}
-        self.issued = {AXI_ID_CPL: [], AXI_ID_EXPORT: []}
-        self.responses = {AXI_ID_CPL: [], AXI_ID_EXPORT: []}
+        self.issued = {AXI_ID_CPL: [], AXI_ID_READ: [], AXI_ID_EXPORT: []}
+        self.responses = {AXI_ID_CPL: [], AXI_ID_READ: [], AXI_ID_EXPORT: []}
 
     def sample(self):
         if self.bench.in_reset:
@@ -160,6 +161,9 @@ class WriteChannelMonitor(Agent):
             elif awid == AXI_ID_CPL:
                 if length != 0 or size != SIZE_CPL:
                     self.fail(f"completion write with awlen {length} awsize {size}")
+            elif awid == AXI_ID_READ:
+                if length != 1 or size != SIZE_READ:
+                    self.fail(f"read-back write with awlen {length} awsize {size}")
             else:
                 self.fail(f"write with awid {awid}, which this build never issues")
             self.issued[awid].append(self.cycle)

@@ -55,6 +55,10 @@ class HostMemory(Agent):
         self.ar_cycles = []
         self.error_beats = set()
         self.error_beats_sent = 0
+        # bursts whose first address is named here are answered with SLVERR
+        self.write_errors = set()
+        self.burst_hooks = []
+        self.response_hooks = []
         # write address cycle of the burst that the write hooks are handed
         self.write_issued = -1
 
@@ -132,10 +136,10 @@ class HostMemory(Agent):
             self.r["valid"].set(0)
 
         if self.b_shown is None and self.b_queue and self.b_queue[0][1] <= self.cycle:
-            self.b_shown = self.b_queue[0][0]
+            self.b_shown = self.b_queue[0]
         if self.b_shown is not None:
-            self.b["id"].set(self.b_shown)
-            self.b["resp"].set(0)
+            self.b["id"].set(self.b_shown[0])
+            self.b["resp"].set(self.b_shown[2])
             self.b["valid"].set(1)
         else:
             self.b["valid"].set(0)
@@ -206,8 +210,10 @@ class HostMemory(Agent):
 
         # write response
         if self.b_shown is not None and self.b["ready"].get():
-            self.b_queue.popleft()
+            awid, _, resp, addr = self.b_queue.popleft()
             self.b_shown = None
+            for hook in self.response_hooks:
+                hook(awid, addr, resp, self.cycle)
 
     def _accept_read(self, arid, addr, length, size, burst):
         beats = length + 1
@@ -238,8 +244,10 @@ class HostMemory(Agent):
     def _complete_writes(self):
         while self.aw_queue and len(self.w_beats) >= self.aw_queue[0].beats:
             burst = self.aw_queue.popleft()
-            for index in range(burst.beats):
-                data, strb, last = self.w_beats.popleft()
+            beats = [self.w_beats.popleft() for _ in range(burst.beats)]
+            for hook in self.burst_hooks:
+                hook(burst, beats)
+            for index, (data, strb, last) in enumerate(beats):
                 if last != int(index == burst.beats - 1):
                     self.fail(f"wlast {last} on beat {index} of a {burst.beats}-beat burst")
                 start = burst.addr + index * (1 << burst.size)
@@ -253,7 +261,8 @@ class HostMemory(Agent):
                     hook(addr, strb, raw)
                 self._store(addr, strb, raw)
             self.write_count += 1
-            self.b_queue.append((burst.awid, self.cycle + self.write_latency))
+            resp = RESP_SLVERR if burst.addr in self.write_errors else RESP_OKAY
+            self.b_queue.append((burst.awid, self.cycle + self.write_latency, resp, burst.addr))
 
     def _store(self, addr, strb, raw):
         if strb == (1 << DATA_BYTES) - 1:

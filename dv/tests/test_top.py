@@ -10,9 +10,11 @@ from dv.model import CmdStatus, Command, Key, Lengths, Node, NodeKind, Opcode, R
 from dv.model import fence, flush, map_write, node_write, nop, ovf_write, read, slot_write
 from dv.model import regs as regmap
 from dv.model.formats import OverflowEntry
-from dv.model.validate import check_command
+from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
+                               READ_LEVEL_OVERFLOW, check_command)
 from dv.tb import EryTest
 from dv.tb.axil import RegAccess
+from dv.tb.readback import ReadBuffers
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import InRuleKeys, RuleKeys
 
@@ -369,15 +371,46 @@ def malformed_commands(cfg, target):
     return cases
 
 
-def unsupported_commands(cfg, target):
+# READ commands of every level with their statuses. The host buffer address is replaced when the read is
+# submitted, all but bits [5:0].
+def read_commands(cfg, target):
     tree, row, slot = target
-    reserved_read = read(tree, 1, 0, 0, 1, 0x80000)
-    reserved_read.extra = 1 << (3 * 32)
-    return [
-        (read(tree, 0, 0, 0, 0, 0x80000), CmdStatus.NOT_SUPPORTED),
-        (read(tree, 12, row, slot, 1, 0x80040), CmdStatus.NOT_SUPPORTED),
-        (reserved_read, CmdStatus.NOT_SUPPORTED),
+    counter, tree_map, overflow = READ_LEVEL_COUNTER, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
+    buffer = 0x100000
+    ok = [
+        read(tree, 0, 0, 0, 0, buffer),
+        read(tree, 1, 1, 5, 1, buffer),
+        read(tree, cfg.levels, cfg.rows(cfg.levels) - 1, 0, 0, buffer),
+        read(tree, READ_LEVEL_LEAF, row, slot, 1, buffer),
+        read(tree, READ_LEVEL_LEAF, row, slot, 0, buffer),
+        read(15, counter, 1, 7, 0, buffer),
+        read(0, counter, cfg.flows - 1, 0, 1, buffer),
+        read(9, tree_map, 0, 3, 1, buffer),
+        read(0, overflow, cfg.ovf_entries - 1, 0, 0, buffer),
+        read(15, overflow, 0, 6, 1, buffer),
     ]
+    bad = [
+        (read(tree, 1, 0, 0, 1, buffer | 0x10), CmdStatus.RESERVED),
+        (read(tree, 1, 0, 0, 0, buffer | 0x20), CmdStatus.RESERVED),
+        (read(tree, 1, 0, 0, 1, buffer), CmdStatus.RESERVED, 1 << (3 * 32)),
+        (read(tree, 1, 0, 0, 1, buffer), CmdStatus.RESERVED, 1 << (2 * 32 + 5)),
+        (read(tree, 1, 0, 0, 1, buffer), CmdStatus.RESERVED, 1 << (1 * 32 + 28)),
+        (read(cfg.trees, 1, 0, 0, 0, buffer), CmdStatus.BAD_TREE),
+        (read(cfg.trees, READ_LEVEL_LEAF, 0, 0, 0, buffer), CmdStatus.BAD_TREE),
+        (read(tree, cfg.levels + 1, 0, 0, 0, buffer), CmdStatus.BAD_LEVEL),
+        (read(tree, 11, 0, 0, 1, buffer), CmdStatus.BAD_LEVEL),
+        (read(tree, 0, 1, 0, 0, buffer), CmdStatus.BAD_ROW),
+        (read(tree, 2, cfg.rows(2), 0, 0, buffer), CmdStatus.BAD_ROW),
+        (read(tree, READ_LEVEL_LEAF, cfg.leaf_rows, 0, 1, buffer), CmdStatus.BAD_ROW),
+        (read(tree, tree_map, 1, 0, 0, buffer), CmdStatus.BAD_ROW),
+        (read(tree, overflow, cfg.ovf_entries, 0, 1, buffer), CmdStatus.BAD_ROW),
+        (read(tree, counter, cfg.flows, 0, 0, buffer), CmdStatus.BAD_FLOW),
+    ]
+    cases = [(command, CmdStatus.OK) for command in ok]
+    for command, status, *extra in bad:
+        command.extra |= extra[0] if extra else 0
+        cases.append((command, status))
+    return cases
 
 
 class RejectTest(EryTest):
@@ -459,9 +492,71 @@ class ValidationTest(RejectTest):
 
 
 @pyuvm.test()
-class NotSupportedTest(RejectTest):
-    def cases(self, cfg, target):
-        return unsupported_commands(cfg, target)
+class ReadValidationTest(EryTest):
+    """READ commands of every level and lane, accepted and rejected, among keys in both lanes: the status of
+    each, the data of each accepted read at its token, no write for a rejected one, CMD_COUNT and
+    CMD_ERRORS."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed + 5)
+        env.host.build = BUILD_COMPLETE
+        env.host.model.build = BUILD_COMPLETE
+        await env.ring.configure()
+        buffers = ReadBuffers(env)
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        target = builder.location[0]
+        rules = [entry[0] for entry in result.placed]
+
+        cases = read_commands(env.cfg, target)
+        for command, status in cases:
+            model_status = check_command(command, env.cfg, False, BUILD_COMPLETE)
+            bench.check(model_status == status,
+                        f"case {command} gives {model_status.name} in the model, meant {status.name}")
+        chained_read = read(target[0], 1, 0, 0, 0, 0x100000)
+        chained_read.chain = 1
+
+        for source in env.sources:
+            source.make_key = RuleKeys(rules, hit_ratio=0.7)
+            source.saturate = True
+        await bench.wait(64)
+        counts_before = (await env.regs.read(regmap.CMD_COUNT), await env.regs.read(regmap.CMD_ERRORS))
+        start = len(env.ring.history)
+        tokens_before = env.host.tokens
+
+        rng.shuffle(cases)
+        for command, _ in cases:
+            if rng.random() < 0.3:
+                env.submit([nop()])
+            buffers.submit_command(command)
+            await bench.wait(rng.randrange(4))
+        buffers.submit_command(chained_read)
+        env.submit([nop(), nop()])
+        env.monitors[1].pattern.stall(bench.cycle + 20, 150)
+        await env.wait_commands(limit=20_000)
+        await env.drain()
+
+        done = env.ring.history[start:]
+        statuses = [CmdStatus(c.status).name for c in done]
+        accepted = sum(1 for _, status in cases if status == CmdStatus.OK)
+        bench.check(statuses[-3:] == ["BAD_BATCH", "BATCH_ABORTED", "OK"], f"statuses {statuses[-3:]} after a "
+                                                                        f"chained READ and two NOPs")
+        bench.check(env.host.tokens - tokens_before == accepted,
+                    f"{env.host.tokens - tokens_before} tokens for {accepted} accepted reads")
+        bench.check(buffers.checked and not buffers.outstanding(), f"reads checked: {buffers.summary()}")
+        buffers.check_counters()
+        await env.check_final_stamp()
+
+        count, errors = await env.regs.read(regmap.CMD_COUNT), await env.regs.read(regmap.CMD_ERRORS)
+        failed = sum(1 for c in done if c.status != CmdStatus.OK)
+        bench.check(count - counts_before[0] == len(done),
+                    f"CMD_COUNT rose by {count - counts_before[0]}, {len(done)} commands completed")
+        bench.check(errors - counts_before[1] == failed,
+                    f"CMD_ERRORS rose by {errors - counts_before[1]}, {failed} commands failed")
+        self.logger.info("reads checked by kind: %s", buffers.summary())
 
 
 @pyuvm.test()

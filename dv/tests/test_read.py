@@ -1,0 +1,435 @@
+import random
+
+import pyuvm
+
+from dv.builder import Builder
+from dv.gen.mixes import generate
+from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, OverflowEntry, Rule
+from dv.model import flush, map_write, node_write, nop, ovf_write, slot_write
+from dv.model import regs as regmap
+from dv.model.elog import ECC_UNCORRECTED, IRQ_ECC, SOURCE_READ
+from dv.model.formats import pack_key
+from dv.model.readback import CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, split_image
+from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
+                               READ_LEVEL_OVERFLOW)
+from dv.tb.ext_env import ExtTest, PortTree
+from dv.tb.readback import ReadBuffers
+from dv.tb.stream import ReadyPattern
+from dv.tb.traffic import RuleKeys
+
+FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
+HOT_FLOWS = 3
+
+
+def chained(command):
+    command.chain = 1
+    return command
+
+
+class ReadTest(ExtTest):
+    budget = 60_000
+
+    async def begin(self, env, **setup):
+        await env.setup(**setup)
+        env.host.build = BUILD_COMPLETE
+        env.host.model.build = BUILD_COMPLETE
+        self.buffers = ReadBuffers(env)
+        return self.buffers
+
+    async def finish(self, env):
+        buffers = self.buffers
+        await env.drain(limit=8000)
+        left = buffers.outstanding()
+        env.bench.check(not left, f"{len(left)} reads never completed, first {left[0].name() if left else ''}")
+        buffers.check_counters()
+        await env.check_final_stamp()
+        self.logger.info("reads checked by kind: %s", buffers.summary())
+
+    # the log must hold exactly the read-back events that the model gives, with their repeat counts
+    async def check_read_log(self, env, expected):
+        entries, dropped = await env.read_log()
+        held = {entry.location: entry.count for entry in entries}
+        problems = [f"{dropped} events dropped"] if dropped else []
+        for location, events in expected.items():
+            if location not in held:
+                problems.append(f"no entry for {events} events at {location}")
+            elif held[location] != events - 1:
+                problems.append(f"{location}: repeat count {held[location]}, {events} reads")
+        for location in held:
+            if location not in expected:
+                problems.append(f"entry for {location}, which no read gave")
+        if problems:
+            env.bench.fail("error log: " + "; ".join(problems))
+        return entries
+
+
+def every_kind(cfg, builder, rng, hot):
+    """One read target (tree, level, row, slot) of every table kind, rows that hold data where there are any."""
+    live = [tree for tree in builder.live_trees() if builder.images[tree].nodes]
+    tree = rng.choice(live)
+    image = builder.images[tree]
+    targets = [(tree, 0, 0, 0)]
+    for level in range(1, cfg.levels + 1):
+        rows = [row for (at, row) in image.nodes if at == level]
+        targets.append((tree, level, rng.choice(rows) if rows else rng.randrange(cfg.rows(level)), 0))
+    slot_tree, row, slot = rng.choice(sorted(builder.location.values()))
+    targets.append((slot_tree, READ_LEVEL_LEAF, row, slot))
+    targets.append((rng.randrange(16), READ_LEVEL_COUNTER, rng.choice(hot).flow, rng.randrange(8)))
+    targets.append((rng.randrange(16), READ_LEVEL_MAP, 0, 0))
+    targets.append((0, READ_LEVEL_OVERFLOW, rng.randrange(cfg.ovf_entries), 0))
+    return targets
+
+
+@pyuvm.test()
+class ReadEveryTableTest(ReadTest):
+    """Reads of the root, every node level, a rule slot, a flow's counters, the tree map and an overflow
+    entry in both lanes, among keys, flow rewrites, tree-map writes and flushes, each checked at its token."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        rng = random.Random(env.seed * 3 + 1)
+        buffers = await self.begin(env)
+        builder = Builder(cfg)
+        result = builder.build(generate("fw", 5, 160, max_flows=cfg.flows).rules)
+        await env.load(result.commands)
+        placed = [entry[0] for entry in result.placed]
+        bench.check(len(placed) > 60, f"only {len(placed)} rules placed")
+        hot = rng.sample(placed, HOT_FLOWS)
+
+        env.sources[0].make_key = RuleKeys(placed, hit_ratio=0.4, focus=hot, focus_ratio=0.5)
+        env.sources[0].saturate = True
+        env.sources[1].make_key = RuleKeys(placed, hit_ratio=0.4, focus=hot, focus_ratio=0.5)
+        env.sources[1].rate = 0.7
+        env.monitors[1].pattern = ReadyPattern(env.seed, probability=0.9)
+
+        spare_live = cfg.reset_live_mask | 1 << cfg.spare
+        rules = list(placed)
+        for round_index in range(12):
+            commands = []
+            for _ in range(2):
+                index = rng.randrange(len(rules))
+                old = rules[index]
+                moved = Rule(rng.randrange(1, cfg.flows), old.value, old.lengths)
+                if moved in builder.rule_id:
+                    continue
+                rules[index] = moved
+                if old in hot:
+                    hot[hot.index(old)] = moved
+                commands += builder.rewrite(old, moved).commands
+            if round_index % 3 == 1:
+                commands.append(map_write(spare_live if round_index % 2 else cfg.reset_live_mask))
+            if round_index % 4 == 3:
+                commands.append(flush(rng.choice(hot).flow))
+            env.submit(commands)
+            for lane in (0, 1):
+                for tree, level, row, slot in every_kind(cfg, builder, rng, hot):
+                    buffers.command(tree, level, row, slot, lane, odd=rng.random() < 0.5)
+            await bench.wait(rng.randrange(50, 250))
+            if round_index == 6:
+                env.monitors[0].pattern.stall(bench.cycle + 10, 120)
+            env.sources[0].make_key.focus = hot
+            env.sources[1].make_key.focus = hot
+
+        await env.wait_commands(limit=20_000)
+        await self.finish(env)
+        await env.final_drain()
+        kinds = buffers.checked
+        bench.check(all(kinds[level] >= 24 for level in range(cfg.levels + 1)) and kinds[READ_LEVEL_COUNTER] >= 24,
+                    f"reads checked by kind: {buffers.summary()}")
+
+
+@pyuvm.test()
+class ReadBesideBatchTest(ReadTest):
+    """A read right before and right after each batch, in each lane, sees none and all of the batch."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+
+        next_flow = 40
+        pairs = []
+        for round_index in range(8):
+            lane = round_index % 2
+            quarter = round_index % 4
+            row = tree.leaf_row(quarter)
+            flows = [flow for flow, (_, at, _) in tree.rules.items() if at == row]
+            flow = flows[0]
+            rule, _, slot = tree.rules[flow]
+            batch = []
+            for old in flows:
+                batch.append(chained(tree.rewrite(old, next_flow)))
+                next_flow += 1
+            batch.append(map_write(env.cfg.reset_live_mask ^ (1 - round_index % 2) << env.cfg.spare))
+            before = [buffers.command(0, READ_LEVEL_LEAF, row, slot, lane),
+                      buffers.command(0, READ_LEVEL_MAP, 0, 0, lane),
+                      buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane)]
+            env.submit(batch)
+            after = [buffers.command(0, READ_LEVEL_LEAF, row, slot, lane),
+                     buffers.command(0, READ_LEVEL_MAP, 0, 0, lane),
+                     buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane),
+                     buffers.command(0, READ_LEVEL_LEAF, row, slot, 1 - lane)]
+            pairs.append((before, after))
+            if round_index == 5:
+                env.monitors[lane].pattern.stall(bench.cycle + 5, 150)
+            await bench.wait(300)
+
+        await env.wait_commands(limit=20_000)
+        await self.finish(env)
+        for before, after in pairs:
+            for first, second in zip(before[:2], after[:2]):
+                bench.check(first.data != second.data, f"{first.name()} and the read after the batch agree")
+        await env.final_drain()
+
+
+@pyuvm.test()
+class ReadErrorTest(ReadTest):
+    """Rows planted with single and double errors read back unchanged with their class, and each read logs a
+    read-back event, while keys run on other rows of the lanes."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env, inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+
+        # tree 2 is live and empty, so keys stop at its root and never read these rows
+        quiet = 2
+        rule = Rule(900, Key(src_port=0x1234), Lengths(src_port=16))
+        split = Node(NodeKind.SPLIT_LEAF, 9, 0x7FFF, 10)
+        plants = [
+            (node_write(quiet, 1, 1, split, inject=[12]), (quiet, 1, 1, 0), CLASS_CORRECTABLE),
+            (node_write(quiet, 3, 5, split, inject=[0, 55]), (quiet, 3, 5, 0), CLASS_UNCORRECTABLE),
+            (slot_write(quiet, 9, 3, rule, inject=[400]), (quiet, READ_LEVEL_LEAF, 9, 3), CLASS_CORRECTABLE),
+            (slot_write(quiet, 9, 4, rule, inject=[1, 392]), (quiet, READ_LEVEL_LEAF, 9, 4), CLASS_UNCORRECTABLE),
+            (slot_write(quiet, 9, 5, rule, inject=[402]), (quiet, READ_LEVEL_LEAF, 9, 5), CLASS_CORRECTABLE),
+        ]
+        await env.load([command for command, _, _ in plants])
+
+        reads = []
+        for command, place, found in plants:
+            tree_index, level, row, slot = place
+            for lane in (0, 0, 1):
+                reads.append((buffers.command(tree_index, level, row, slot, lane), found))
+        await env.wait_commands()
+        await bench.wait(100)
+        self.check_classes(env, reads)
+        uncorrectable = sum(1 for record, found in reads if found == CLASS_UNCORRECTABLE)
+
+        # the root of a live tree, once no key runs
+        env.stop_keys()
+        await env.drain()
+        root = Node(NodeKind.LEAF, 0, 0, 20)
+        await env.load([node_write(1, 0, 0, root, inject=[48]), node_write(3, 0, 0, root, inject=[2, 3])])
+        extra = [(buffers.command(tree_index, 0, 0, 0, lane), found)
+                 for tree_index, found in ((1, CLASS_CORRECTABLE), (3, CLASS_UNCORRECTABLE)) for lane in (0, 1)]
+        await env.wait_commands()
+        await bench.wait(100)
+        self.check_classes(env, extra)
+        reads += extra
+        uncorrectable += 2
+
+        env.check_answers()
+        bench.check(all(board.causes.get(1, 0) == 0 for board in env.scoreboards), "a key met a planted row")
+        irq = await env.regs.read(regmap.IRQ_STATUS)
+        bench.check(irq & IRQ_ECC, f"IRQ_STATUS {irq:#x} lacks the ECC event bit")
+        count = await env.regs.read(ECC_UNCORRECTED)
+        bench.check(count == uncorrectable, f"ECC_UNCORRECTED reads {count}, {uncorrectable} reads were uncorrectable")
+        await self.check_read_log(env, buffers.events)
+
+        # clean rewrites read back clean and log nothing
+        buffers.events.clear()
+        await env.load([node_write(quiet, 1, 1, split), slot_write(quiet, 9, 4, rule), node_write(1, 0, 0, root),
+                        node_write(3, 0, 0, Node())])
+        for place in ((quiet, 1, 1, 0), (quiet, READ_LEVEL_LEAF, 9, 4), (1, 0, 0, 0)):
+            for lane in (0, 1):
+                buffers.command(*place, lane)
+        await env.wait_commands()
+        await bench.wait(100)
+        await self.check_read_log(env, {})
+        await self.finish(env)
+
+    def check_classes(self, env, reads):
+        for record, found in reads:
+            env.bench.check(record.done and record.data, f"{record.name()} has not completed")
+            _, status = split_image(record.data)
+            env.bench.check(status == found, f"{record.name()}: status word {status:#x}, planted class {found}")
+        for location in self.buffers.events:
+            env.bench.check(location.source == SOURCE_READ, f"read-back event {location}")
+
+
+@pyuvm.test()
+class ReadOverflowTest(ReadTest):
+    """Overflow entries read back in both lanes around overflow writes, clean, with a single and with a
+    double error, and 128 bytes from an address that is not 128-byte aligned."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        buffers = await self.begin(env, inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+
+        rng = random.Random(env.seed + 17)
+        last = cfg.ovf_entries - 1
+        for index, entry_index in enumerate((0, 3, last)):
+            value = pack_key(Key(src_port=0x4000 + index, ctx=rng.getrandbits(32)))
+            mask = pack_key(Key(src_port=0xFFFF, ctx=0xFFFFFFFF))
+            entry = OverflowEntry(1, 60 + index, value, mask)
+            for lane in (0, 1):
+                buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, lane, odd=lane == 1)
+            env.submit(ovf_write(entry_index, entry))
+            for lane in (0, 1):
+                buffers.command(7, READ_LEVEL_OVERFLOW, entry_index, 5, lane, odd=lane == 0)
+        await env.wait_commands()
+
+        # errors make every key of the lane an error, so keys stop first
+        env.stop_keys()
+        await env.drain()
+        planted = [(5, [650], CLASS_CORRECTABLE), (6, [3, 699], CLASS_UNCORRECTABLE), (7, [688], CLASS_CORRECTABLE)]
+        for entry_index, positions, _ in planted:
+            entry = OverflowEntry(1, 70 + entry_index, entry_index, (1 << 336) - 1)
+            env.submit(ovf_write(entry_index, entry, inject=positions))
+        reads = [(buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, lane), found)
+                 for entry_index, _, found in planted for lane in (0, 1)]
+        await env.wait_commands()
+        await bench.wait(100)
+        for record, found in reads:
+            _, status = split_image(record.data)
+            bench.check(status == found, f"{record.name()}: status word {status:#x}, planted class {found}")
+        await self.check_read_log(env, buffers.events)
+
+        buffers.events.clear()
+        env.submit([item for entry_index, _, _ in planted for item in ovf_write(entry_index, OverflowEntry())])
+        for entry_index, _, _ in planted:
+            buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, entry_index % 2)
+        await env.wait_commands()
+        await bench.wait(100)
+        await self.check_read_log(env, {})
+        await self.finish(env)
+
+
+@pyuvm.test()
+class ReadBusErrorTest(ReadTest):
+    """A data write answered with an error response completes its READ with BUS_ERROR, its own command id
+    and opcode, after the response, and reads around it complete as usual."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+        errors_before = await env.regs.read(regmap.CMD_ERRORS)
+        await env.regs.write(regmap.IRQ_STATUS, 0xF)
+
+        failing = [
+            buffers.command(0, 1, 0, 0, 0, write_error=(0,)),
+            buffers.command(0, READ_LEVEL_LEAF, 4, 0, 1, write_error=(0,)),
+            buffers.command(0, READ_LEVEL_COUNTER, 5, 0, 0, write_error=(0,)),
+            buffers.command(0, READ_LEVEL_MAP, 0, 0, 1, write_error=(0,)),
+            buffers.command(0, READ_LEVEL_OVERFLOW, 2, 0, 0, write_error=(1,)),
+            buffers.command(0, READ_LEVEL_OVERFLOW, 3, 0, 1, write_error=(0,)),
+        ]
+        good = []
+        for record in failing:
+            good.append(buffers.command(0, 0, 0, 0, record.lane))
+            env.submit([tree.rewrite(FLOWS[len(good)], 100 + len(good))])
+        await env.wait_commands()
+        await bench.wait(100)
+
+        for record in failing:
+            bench.check(record.done, f"{record.name()} did not complete")
+        for record in good:
+            bench.check(record.done and record.data, f"{record.name()} after a failed read has no data")
+        errors = await env.regs.read(regmap.CMD_ERRORS)
+        bench.check(errors - errors_before == len(failing),
+                    f"CMD_ERRORS rose by {errors - errors_before}, {len(failing)} reads failed")
+        irq = await env.regs.read(regmap.IRQ_STATUS)
+        bench.check(irq & regmap.IRQ_COMMAND_ERROR, f"IRQ_STATUS {irq:#x} lacks the command error bit")
+        await self.finish(env)
+        await env.final_drain()
+
+
+@pyuvm.test()
+class ReadBatchTest(ReadTest):
+    """A READ that carries the chain flag or follows a chained command fails with BAD_BATCH and aborts its
+    batch in both lanes, while a READ right before or after a batch is served."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+
+        # tree 1 sends every key to an empty leaf row, so that any bait slot that lands turns the keys of
+        # its rule into conflicts
+        bait_row = 20
+        await env.load([node_write(1, 0, 0, Node(NodeKind.LEAF, 0, 0, bait_row))])
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+
+        def bait(index):
+            rule = tree.rule(FLOWS[index % len(FLOWS)])
+            return chained(slot_write(1, bait_row, index % 8, Rule(500 + index, rule.value, rule.lengths)))
+
+        def last(command):
+            command.chain = 0
+            return command
+
+        errors_before = await env.regs.read(regmap.CMD_ERRORS)
+        tokens_before = env.host.tokens
+        statuses = []
+
+        async def step(entries):
+            start = len(env.ring.history)
+            for entry in entries:
+                if isinstance(entry, tuple):
+                    buffers.command(*entry)
+                else:
+                    env.submit([entry])
+            await env.wait_commands()
+            await bench.wait(20)
+            statuses.append([CmdStatus(item.status).name for item in env.ring.history[start:]])
+            errors = await env.regs.read(regmap.CMD_ERRORS)
+            self.logger.info("step %d: %s, CMD_ERRORS %d", len(statuses), statuses[-1], errors)
+
+        await step([bait(0), (0, 1, 0, 0, 0)])
+        await step([bait(1), bait(2), (0, READ_LEVEL_LEAF, 4, 0, 1), nop()])
+        await step([(0, 0, 0, 0, 1, (), False, 1), last(bait(3))])
+        env.monitors[0].pattern.stall(bench.cycle + 5, 200)
+        await step([(0, READ_LEVEL_MAP, 0, 0, 0, (), False, 1), bait(4), last(bait(5)), nop()])
+        await step([bait(6), (0, READ_LEVEL_COUNTER, 6, 0, 1, (), False, 1), bait(7), last(bait(8))])
+        await step([bait(index) for index in range(cfg.max_batch)] + [(0, READ_LEVEL_OVERFLOW, 1, 0, 0)])
+        bench.check(env.host.tokens == tokens_before,
+                    f"the model took {env.host.tokens - tokens_before} tokens from failing batches")
+        failed = sum(1 for step_statuses in statuses for status in step_statuses if status != "OK")
+        errors = await env.regs.read(regmap.CMD_ERRORS)
+        bench.check(errors - errors_before == failed, f"CMD_ERRORS rose by {errors - errors_before}, {failed} "
+                                                      f"commands failed")
+
+        # a good batch with reads on both sides
+        _, row, slot = tree.rules[FLOWS[0]]
+        rewrites = [chained(tree.rewrite(flow, 200 + flow)) for flow in FLOWS[:3]]
+        await step([(0, READ_LEVEL_LEAF, row, slot, 0)] + rewrites[:-1] + [last(rewrites[-1]),
+                    (0, READ_LEVEL_LEAF, row, slot, 1), (0, 1, 0, 0, 0)])
+        bench.check(statuses[-1] == ["OK"] * 6, f"statuses {statuses[-1]} around a good batch")
+        self.logger.info("statuses by step: %s", statuses)
+        await self.finish(env)
