@@ -143,12 +143,16 @@ class ReadEveryTableTest(ReadTest):
 
 @pyuvm.test()
 class ReadBesideBatchTest(ReadTest):
-    """A read right before and right after each batch, in each lane, sees none and all of the batch."""
+    """Reads right before and right after a batch, in each lane, see none and all of it. Every table kind
+    takes the places next to a batch in turn: a rule slot, the tree map, a flow's counters, the spare's
+    root and a node, and an overflow entry, all of which the batch rewrites."""
 
     budget = 40_000
 
     async def scenario(self, env):
         bench = env.bench
+        cfg = env.cfg
+        spare = cfg.spare
         buffers = await self.begin(env)
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
@@ -156,35 +160,47 @@ class ReadBesideBatchTest(ReadTest):
 
         next_flow = 40
         pairs = []
-        for round_index in range(8):
+        for round_index in range(12):
             lane = round_index % 2
-            quarter = round_index % 4
-            row = tree.leaf_row(quarter)
+            row = tree.leaf_row(round_index % 4)
             flows = [flow for flow, (_, at, _) in tree.rules.items() if at == row]
-            flow = flows[0]
-            rule, _, slot = tree.rules[flow]
-            batch = []
-            for old in flows:
-                batch.append(chained(tree.rewrite(old, next_flow)))
-                next_flow += 1
-            batch.append(map_write(env.cfg.reset_live_mask ^ (1 - round_index % 2) << env.cfg.spare))
-            before = [buffers.command(0, READ_LEVEL_LEAF, row, slot, lane),
-                      buffers.command(0, READ_LEVEL_MAP, 0, 0, lane),
-                      buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane)]
+            _, _, slot = tree.rules[flows[0]]
+            node_row = round_index % 4
+            entry_index = 8 + round_index % 4
+
+            # the spare's root leads nowhere the node could be reached from, and the overflow entry
+            # matches no key, so the answers change only by the rewritten flows
+            batch = [chained(tree.rewrite(old, next_flow + index)) for index, old in enumerate(flows)]
+            next_flow += len(flows)
+            batch.append(chained(map_write(cfg.reset_live_mask ^ (1 - round_index % 2) << spare)))
+            batch.append(chained(node_write(spare, 0, 0, Node(NodeKind.LEAF, 0, 0, round_index))))
+            batch.append(chained(node_write(spare, 2, node_row, Node(NodeKind.SPLIT_LEAF, 9, 100 + round_index, 10))))
+            entry = OverflowEntry(1, 300 + round_index, pack_key(Key(src_port=0x3000 + round_index)),
+                                  pack_key(Key(src_port=0xFFFF)))
+            overflow = ovf_write(entry_index, entry, chain=1)
+            batch += overflow
+            batch.append(map_write(cfg.reset_live_mask ^ (round_index % 2) << spare))
+
+            kinds = [(0, READ_LEVEL_LEAF, row, slot), (0, READ_LEVEL_MAP, 0, 0),
+                     (0, READ_LEVEL_COUNTER, flows[0], 0), (spare, 0, 0, 0), (spare, 2, node_row, 0),
+                     (0, READ_LEVEL_OVERFLOW, entry_index, 0)]
+            turn = round_index % len(kinds)
+            kinds = kinds[turn + 1:] + kinds[:turn + 1]
+            before = [buffers.command(*place, lane) for place in kinds]
             env.submit(batch)
-            after = [buffers.command(0, READ_LEVEL_LEAF, row, slot, lane),
-                     buffers.command(0, READ_LEVEL_MAP, 0, 0, lane),
-                     buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane),
-                     buffers.command(0, READ_LEVEL_LEAF, row, slot, 1 - lane)]
-            pairs.append((before, after))
+            after = [buffers.command(*place, lane) for place in reversed(kinds)]
+            buffers.command(*kinds[-1], 1 - lane)
+            pairs.append((before[-1], after[0]))
             if round_index == 5:
                 env.monitors[lane].pattern.stall(bench.cycle + 5, 150)
             await bench.wait(300)
 
         await env.wait_commands(limit=20_000)
         await self.finish(env)
-        for before, after in pairs:
-            for first, second in zip(before[:2], after[:2]):
+        for first, second in pairs:
+            bench.check(second.expected.position == first.expected.position + len(batch),
+                        f"{first.name()} and {second.name()} are not next to one batch")
+            if first.level != READ_LEVEL_COUNTER:
                 bench.check(first.data != second.data, f"{first.name()} and the read after the batch agree")
         await env.final_drain()
 
