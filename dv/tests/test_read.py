@@ -9,10 +9,11 @@ from dv.model import flush, map_write, node_write, nop, ovf_write, slot_write
 from dv.model import regs as regmap
 from dv.model.elog import ECC_UNCORRECTED, IRQ_ECC, SOURCE_READ
 from dv.model.formats import pack_key
-from dv.model.readback import CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, split_image
+from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_CODE, CounterRead, counter_event,
+                               split_image)
 from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
                                READ_LEVEL_OVERFLOW)
-from dv.tb.ext_env import ExtTest, PortTree
+from dv.tb.ext_env import ExtTest, PortTree, counter_banks
 from dv.tb.readback import ReadBuffers
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import RuleKeys
@@ -282,6 +283,63 @@ class ReadErrorTest(ReadTest):
             env.bench.check(status == found, f"{record.name()}: status word {status:#x}, planted class {found}")
         for location in self.buffers.events:
             env.bench.check(location.source == SOURCE_READ, f"read-back event {location}")
+
+
+@pyuvm.test()
+class ReadCounterErrorTest(ReadTest):
+    """A flow's counter rows in lane 0, planted with a single error in bank 0 and a double error in bank 1,
+    read back raw with the class of each bank, logged once per bank and read, while lane 1 reads clean."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = FLOWS[2]
+        banks = counter_banks(env.dut, 0)
+        bench.check(len(banks) == 2, "the counter banks of lane 0 were not found below the top")
+
+        env.keys([tree.rule(flow)], rate=0.3)
+        await bench.wait(600)
+        env.stop_keys()
+        await env.drain()
+        await bench.wait(4 * env.latency)
+        clean = [bank.read(flow) for bank in banks]
+        planted = [COUNTER_CODE.inject(clean[0], [40]), COUNTER_CODE.inject(clean[1], [3, 130])]
+        for bank, codeword in zip(banks, planted):
+            bank.write(flow, codeword)
+
+        reads = [buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane) for lane in (0, 0, 1)]
+        await env.wait_commands()
+        await bench.wait(100)
+        for record in reads[:2]:
+            got = CounterRead.unpack(record.data)
+            bench.check(got.codewords == tuple(planted), f"{record.name()}: codewords {got.codewords}, planted "
+                                                        f"{tuple(planted)}")
+            bench.check(got.classes == (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE),
+                        f"{record.name()}: classes {got.classes} for a single and a double error")
+        buffers.counter_reads.remove(reads[0])
+        buffers.counter_reads.remove(reads[1])
+        expected = {counter_event(0, flow, bank, found): 2
+                    for bank, found in ((0, CLASS_CORRECTABLE), (1, CLASS_UNCORRECTABLE))}
+        count = await env.regs.read(ECC_UNCORRECTED)
+        bench.check(count == 2, f"ECC_UNCORRECTED reads {count}, two reads found an uncorrectable bank")
+        await self.check_read_log(env, expected)
+
+        # the rows put back, a read of them is clean and counts every hit ahead of it
+        await bench.wait(1)
+        for bank, codeword in zip(banks, clean):
+            bank.write(flow, codeword)
+        env.keys([tree.rule(flow)], rate=0.3)
+        await bench.wait(300)
+        for lane in (0, 1):
+            buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane)
+        await env.wait_commands()
+        await self.check_read_log(env, {})
+        await self.finish(env)
+        await env.final_drain()
 
 
 @pyuvm.test()
