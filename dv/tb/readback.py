@@ -28,6 +28,7 @@ class ReadRecord:
     responses: dict = field(default_factory=dict)
     data: bytes = b""
     done: bool = False
+    abandoned: bool = False
 
     @property
     def level(self):
@@ -101,7 +102,11 @@ class ReadBuffers(Agent):
     def contains(self, addr):
         return self.base <= addr < self.base + self.count * self.stride
 
+    # reads in flight are abandoned, and a write to their buffers after the reset fails as unnamed
     def on_reset(self):
+        for record in self.records:
+            if not record.done:
+                record.done = record.abandoned = True
         self.by_buffer.clear()
         self.counter_reads.clear()
         for kept in self.results:

@@ -13,6 +13,7 @@ from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_C
                                split_image)
 from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
                                READ_LEVEL_OVERFLOW)
+from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, PortTree, counter_banks
 from dv.tb.readback import ReadBuffers
 from dv.tb.stream import ReadyPattern
@@ -436,6 +437,70 @@ class ReadBusErrorTest(ReadTest):
                     f"CMD_ERRORS rose by {errors - errors_before}, {len(failing)} reads failed")
         irq = await env.regs.read(regmap.IRQ_STATUS)
         bench.check(irq & regmap.IRQ_COMMAND_ERROR, f"IRQ_STATUS {irq:#x} lacks the command error bit")
+        await self.finish(env)
+        await env.final_drain()
+
+
+@pyuvm.test()
+class ReadResetTest(ReadTest):
+    """Reset while reads wait for their data write responses, with register accesses, a doorbell and keys
+    in the first cycle after it: no write of an abandoned read afterwards, and reads of every kind from
+    the first commands on."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        rng = random.Random(env.seed + 29)
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        rules = [tree.rule(flow) for flow in FLOWS]
+        env.keys(rules, rate=0.5)
+
+        env.mem.write_latency = 300
+        targets = [(0, 0, 0, 0), (0, 1, 1, 0), (0, READ_LEVEL_LEAF, 5, 0), (0, READ_LEVEL_COUNTER, FLOWS[0], 0),
+                   (0, READ_LEVEL_MAP, 0, 0), (0, READ_LEVEL_OVERFLOW, 2, 0)]
+        before = [buffers.command(*place, lane) for place in targets for lane in (0, 1)]
+        await bench.wait_until(lambda: any(record.bursts for record in before), 2000, "a read-back data write")
+        await bench.wait(rng.randrange(40))
+        bench.check(any(not record.done for record in before), "every read completed before the reset")
+
+        _, release, released = bench.schedule_reset(12)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
+        env.mem.write_latency = 8
+        env.ring.prepare()
+        env.export._reset_state()
+        env.mem.write(env.export.base, bytes(env.export.size * 32))
+        status = env.regs.post(RegAccess(False, regmap.STATUS, start=release))
+        for access in env.export.configure_accesses():
+            access.start = release
+            env.regs.post(access)
+        setup = [env.regs.post(access) for access in env.ring.configure_accesses(start=release)]
+        env.keys(rules, rate=0.5)
+        await released.wait()
+        env.host.build = BUILD_COMPLETE
+        env.host.model.build = BUILD_COMPLETE
+        env.ring.enabled = True
+        env.submit(tree.node_commands() + [slot_write(0, row, slot, rule) for rule, row, slot in tree.rules.values()])
+        for lane in (0, 1):
+            for place in targets:
+                buffers.command(*place, lane)
+        for access in [status] + setup:
+            await access.done.wait()
+        bench.check(status.issued == release, f"STATUS read issued in cycle {status.issued}, the reset ended "
+                                              f"in cycle {release}")
+        bench.check(not status.data & regmap.STATUS_INIT_DONE, f"STATUS {status.data:#x} right after the reset")
+        abandoned = sum(1 for record in before if record.abandoned)
+        self.logger.info("%d of %d reads abandoned by the reset", abandoned, len(before))
+
+        await env.wait_init()
+        await env.wait_commands(limit=20_000)
+        await bench.wait(1000)
+        after = [record for record in buffers.records if record not in before]
+        bench.check(all(record.done and not record.abandoned for record in after), "a read after the reset "
+                                                                                   "did not complete")
         await self.finish(env)
         await env.final_drain()
 
