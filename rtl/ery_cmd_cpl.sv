@@ -11,6 +11,9 @@ module ery_cmd_cpl #(
     input  ery_pkg::token_exit_t   [                    1:0] release_i,
     input  logic                                             flush_done_valid,
     input  ery_pkg::flush_counts_t                           flush_done_counts,
+    input  logic                                             read_done_valid,
+    input  logic                   [ ery_pkg::CPL_TAG_W-1:0] read_done_tag,
+    input  logic                                             read_done_error,
     output logic                                             barrier_done,
     output logic                   [  ery_pkg::AXI_ID_W-1:0] m_axi_awid,
     output logic                   [ery_pkg::AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -58,6 +61,7 @@ module ery_cmd_cpl #(
   localparam int unsigned LANE_COUNT = 2;
   localparam logic [6:0] FENCE_OPCODE = 7'(ery_pkg::OP_FENCE);
   localparam logic [6:0] FLUSH_OPCODE = 7'(ery_pkg::OP_FLUSH);
+  localparam logic [6:0] READ_OPCODE = 7'(ery_pkg::OP_READ);
 
   // writes in flight are bounded only by this count. It covers a 256-cycle write response
   // latency at one completion every two cycles, the most that the fetch can deliver.
@@ -103,6 +107,11 @@ module ery_cmd_cpl #(
   logic                                         flush_done_q;
   ery_pkg::flush_counts_t                       counts_q;
   ery_pkg::cpl_status_e                         head_status;
+  logic                                         head_read;
+  logic                                         head_read_done;
+  logic                                         head_read_error;
+  logic                   [          DEPTH-1:0] read_done_q;
+  logic                   [          DEPTH-1:0] read_error_q;
   logic                   [               31:0] head_packets;
   logic                   [               63:0] head_bytes;
 
@@ -113,6 +122,8 @@ module ery_cmd_cpl #(
   logic                   [        INDEX_W-1:0] buf_credit;
   logic                                         accepted_q;
   logic                                         accepted_qq;
+  logic                   [        COUNT_W-1:0] owed_q;
+  logic                                         owed_release;
 
   // write issue
   logic                   [        INDEX_W-1:0] wr_ptr_q;
@@ -196,14 +207,18 @@ module ery_cmd_cpl #(
 
   // head select, written as a mux so that no read indexes past the last entry
   always_comb begin
-    buf_head     = '0;
-    head_held    = 1'b0;
-    head_aborted = 1'b0;
+    buf_head        = '0;
+    head_held       = 1'b0;
+    head_aborted    = 1'b0;
+    head_read_done  = 1'b0;
+    head_read_error = 1'b0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (buf_rd_ptr_q == BUF_PTR_W'(i)) begin
-        buf_head     = entries_q[i];
-        head_held    = held_q[i];
-        head_aborted = aborted_q[i];
+        buf_head        = entries_q[i];
+        head_held       = held_q[i];
+        head_aborted    = aborted_q[i];
+        head_read_done  = read_done_q[i];
+        head_read_error = read_error_q[i];
       end
     end
   end
@@ -238,8 +253,34 @@ module ery_cmd_cpl #(
     end
   end
 
+  // read completion
+  // the parser tags a read with the buffer entry that its record takes, and the read-back unit
+  // may answer before the record reaches the head, so the answer waits in that entry's flags
+  assign head_read = !head_aborted && (buf_head.status == ery_pkg::ST_OK)
+      && (buf_head.opcode == READ_OPCODE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done_q  <= '0;
+      read_error_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (read_done_valid && read_done_tag == ery_pkg::CPL_TAG_W'(i)) begin
+          read_done_q[i]  <= 1'b1;
+          read_error_q[i] <= read_done_error;
+        end else if (issue && head_read && buf_rd_ptr_q == BUF_PTR_W'(i)) begin
+          read_done_q[i]  <= 1'b0;
+          read_error_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
-    head_status  = head_aborted ? ery_pkg::ST_BATCH_ABORTED : buf_head.status;
+    head_status = head_aborted ? ery_pkg::ST_BATCH_ABORTED : buf_head.status;
+    if (head_read && head_read_error) begin
+      head_status = ery_pkg::ST_BUS_ERROR;
+    end
     head_packets = '0;
     head_bytes   = '0;
     if (head_flush) begin
@@ -253,9 +294,12 @@ module ery_cmd_cpl #(
   // the credit counts ring slots and buffer entries not yet promised to a completion, whichever
   // is fewer. It is registered, so an accepted completion leaves it two cycles later, and
   // cpl_accepted is delayed to the same cycle so that the fetch never sees the credit before the
-  // matching pulse.
-  assign ring_credit = ~(accept_ptr_q - reg_cfg.cpl_head) & ring_mask_q;
-  assign buf_credit  = INDEX_W'(BUF_FULL - buf_count_q);
+  // matching pulse. The fetch promised both entries of an overflow write, so their one record
+  // owes it a second pulse, which is sent in the next cycle without a pulse of its own.
+  assign ring_credit  = ~(accept_ptr_q - reg_cfg.cpl_head) & ring_mask_q;
+  assign buf_credit   = INDEX_W'(BUF_FULL - buf_count_q);
+
+  assign owed_release = !accepted_q && (owed_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,13 +307,15 @@ module ery_cmd_cpl #(
       credit_q     <= '0;
       accepted_q   <= 1'b0;
       accepted_qq  <= 1'b0;
+      owed_q       <= '0;
     end else begin
       if (buf_push) begin
         accept_ptr_q <= (accept_ptr_q + 1'b1) & ring_mask_q;
       end
       credit_q    <= (buf_credit < ring_credit) ? buf_credit : ring_credit;
       accepted_q  <= buf_push;
-      accepted_qq <= accepted_q;
+      accepted_qq <= accepted_q || owed_release;
+      owed_q <= owed_q + COUNT_W'(buf_push && cpl_data.ovf_pair) - COUNT_W'(owed_release);
     end
   end
 
@@ -281,7 +327,7 @@ module ery_cmd_cpl #(
   assign slot_free = (!m_axi_awvalid || m_axi_awready) && (!m_axi_wvalid || m_axi_wready);
   assign issue = !buf_empty && ring_room && slot_free
       && (outstanding_q < OUTSTANDING_W'(OUTSTANDING))
-      && !head_held && (!head_barrier || barrier_ready);
+      && !head_held && (!head_barrier || barrier_ready) && (!head_read || head_read_done);
   assign buf_pop = issue;
 
   assign entry_dw0 = {phase_q, buf_head.opcode, head_status, buf_head.cmd_id};
@@ -391,7 +437,7 @@ module ery_cmd_cpl #(
   end
 
   assign cpl_tail = tail_q;
-  assign idle = buf_empty && (outstanding_q == '0);
+  assign idle = buf_empty && (outstanding_q == '0) && (owed_q == '0);
 
   logic unused_cpl;
   assign unused_cpl = ^{
@@ -462,6 +508,16 @@ module ery_cmd_cpl #(
   release_of_fence_or_flush_lane1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid[1] |-> release_i[1].op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
+
+  one_read_done_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done_valid |-> !read_done_q[read_done_tag]);
+
+  read_issued_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && head_read |-> head_read_done);
+
+  owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(owed_q) <= DEPTH);
 
   one_flush_count :
   assert property (@(posedge clk) disable iff (!rst_n) flush_done_valid |-> !flush_done_q);

@@ -6,6 +6,7 @@ ery_ram_2p.sv
 ery_secded_enc.sv
 ery_secded_dec.sv
 ery_token_fifo.sv
+ery_ovf_mask_fifo.sv
 ery_admit.sv
 ery_root_stage.sv
 ery_node_stage.sv

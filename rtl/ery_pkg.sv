@@ -515,6 +515,7 @@ package ery_pkg;
 
   // completion record handed to the completion writer. A held record waits for the next record
   // that is not held, which releases it or, with batch_abort set, turns it into BATCH_ABORTED.
+  // ovf_pair marks the one record of an overflow write's two ring entries.
   typedef struct packed {
     logic [15:0] cmd_id;
     cpl_status_e status;
@@ -523,6 +524,7 @@ package ery_pkg;
     logic [63:0] bytes;
     logic        batch_held;
     logic        batch_abort;
+    logic        ovf_pair;
   } cpl_t;
 
   // axi4 master

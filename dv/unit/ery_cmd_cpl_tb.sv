@@ -11,6 +11,10 @@ module ery_cmd_cpl_tb #(
     input  logic [ 15:0] cpl_cmd_id,
     input  logic [  7:0] cpl_status,
     input  logic [  6:0] cpl_opcode,
+    input  logic         cpl_pair,
+    input  logic         read_done_valid,
+    input  logic [  6:0] read_done_tag,
+    input  logic         read_done_error,
     output logic [  3:0] awid,
     output logic [ 63:0] awaddr,
     output logic [  7:0] awlen,
@@ -56,6 +60,7 @@ module ery_cmd_cpl_tb #(
     record.cmd_id         = cpl_cmd_id;
     record.status         = ery_pkg::cpl_status_e'(cpl_status);
     record.opcode         = cpl_opcode;
+    record.ovf_pair       = cpl_pair;
   end
 
   assign release_i = '0;
@@ -77,6 +82,9 @@ module ery_cmd_cpl_tb #(
       .release_i        (release_i),
       .flush_done_valid (1'b0),
       .flush_done_counts('0),
+      .read_done_valid  (read_done_valid),
+      .read_done_tag    (read_done_tag),
+      .read_done_error  (read_done_error),
       .barrier_done     (barrier_done),
       .m_axi_awid       (awid),
       .m_axi_awaddr     (awaddr),

@@ -10,9 +10,13 @@ from dv.unit.common import CheckError, reset, read, start_clock
 ENTRY_BYTES = 16
 ID_CPL = 1
 OP_FENCE = 0x06
+OP_READ = 0x07
 OP_FLUSH = 0x08
-OPCODES = [op for op in range(0x80) if op not in (OP_FENCE, OP_FLUSH)]
+OPCODES = [op for op in range(0x80) if op not in (OP_FENCE, OP_READ, OP_FLUSH)]
 STATUSES = list(range(0x13))
+ST_OK = 0x00
+ST_BUS_ERROR = 0x11
+CPL_ENTRIES = 128
 WATCHDOG_CYCLES = 3000
 SEED_OFFSET = 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
 
@@ -43,6 +47,15 @@ class CompletionBench:
         self.data = deque()
         self.responses = deque()
         self.cycle = 0
+        self.read_rate = 0.0
+        self.pair_rate = 0.0
+        self.read_delay = (1, 1)
+        self.reads_due = []
+        self.reads_done = set()
+        self.reads = 0
+        self.read_errors = 0
+        self.pairs = 0
+        self.accepted_pulses = 0
 
     async def start(self):
         dut = self.dut
@@ -53,6 +66,10 @@ class CompletionBench:
         dut.cpl_cmd_id.value = 0
         dut.cpl_status.value = 0
         dut.cpl_opcode.value = 0
+        dut.cpl_pair.value = 0
+        dut.read_done_valid.value = 0
+        dut.read_done_tag.value = 0
+        dut.read_done_error.value = 0
         dut.awready.value = 0
         dut.wready.value = 0
         dut.bid.value = ID_CPL
@@ -90,6 +107,9 @@ class CompletionBench:
                 raise CheckError(f"completion {number} written at {address:#x}, expected {expected_address:#x}")
             if number >= len(self.records):
                 raise CheckError(f"completion {number} written, only {len(self.records)} pushed")
+            if self.records[number][2] == OP_READ and self.records[number][1] in (ST_OK, ST_BUS_ERROR) \
+                    and number not in self.reads_done:
+                raise CheckError(f"read completion {number} written before its read-back answered")
 
             # full when one more entry would make CPL_TAIL equal CPL_HEAD
             unconsumed = number - self.consumed
@@ -120,6 +140,34 @@ class CompletionBench:
         else:
             dut.bvalid.value = 0
 
+    def drive_read_done(self):
+        """Answer one due read per cycle, in the random order that the delays give."""
+        dut = self.dut
+        due = [entry for entry in self.reads_due if entry[0] <= self.cycle]
+        if not due:
+            dut.read_done_valid.value = 0
+            return
+        entry = self.rng.choice(due)
+        self.reads_due.remove(entry)
+        _, number, error = entry
+        dut.read_done_valid.value = 1
+        dut.read_done_tag.value = number % CPL_ENTRIES
+        dut.read_done_error.value = int(error)
+        self.reads_done.add(number)
+
+    def next_record(self):
+        """A random record, or a read whose final status depends on its read-back answer."""
+        number = len(self.records)
+        if self.rng.random() < self.read_rate:
+            error = self.rng.random() < 0.3
+            self.reads += 1
+            self.read_errors += error
+            self.reads_due.append((self.cycle + self.rng.randint(*self.read_delay), number, error))
+            return (self.rng.getrandbits(16), ST_OK, OP_READ), (ST_BUS_ERROR if error else ST_OK), 0
+        record = (self.rng.getrandbits(16), self.rng.choice(STATUSES), self.rng.choice(OPCODES))
+        pair = int(self.rng.random() < self.pair_rate)
+        return record, record[1], pair
+
     # host consumer
     def consume(self, count):
         for _ in range(count):
@@ -141,17 +189,21 @@ class CompletionBench:
             await FallingEdge(dut.clk)
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
+            self.accepted_pulses += read(dut.cpl_accepted)
             written_before = self.written
 
             # producer ignores the credit
             push = len(self.records) < total and read(dut.cpl_ready) and self.rng.random() < push_rate
             dut.cpl_valid.value = int(push)
             if push:
-                record = (self.rng.getrandbits(16), self.rng.choice(STATUSES), self.rng.choice(OPCODES))
+                record, final_status, pair = self.next_record()
                 dut.cpl_cmd_id.value = record[0]
                 dut.cpl_status.value = record[1]
                 dut.cpl_opcode.value = record[2]
-                self.records.append(record)
+                dut.cpl_pair.value = pair
+                self.pairs += pair
+                self.records.append((record[0], final_status, record[2]))
+            self.drive_read_done()
 
             awready = int(self.rng.random() < 0.7)
             wready = int(self.rng.random() < 0.7)
@@ -181,13 +233,18 @@ class CompletionBench:
             await FallingEdge(dut.clk)
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
+            self.accepted_pulses += read(dut.cpl_accepted)
             self.drive_response()
+            self.drive_read_done()
 
         if self.written != total or self.responded != total or self.written_pulses != total:
             raise CheckError(f"{self.written} written, {self.responded} answered, {self.written_pulses} "
                              f"cpl_written pulses for {total} completions")
         if read(dut.cpl_tail) != total % self.size or not read(dut.idle):
             raise CheckError(f"CPL_TAIL is {read(dut.cpl_tail)} after {total} completions")
+        if self.accepted_pulses != total + self.pairs:
+            raise CheckError(f"{self.accepted_pulses} cpl_accepted pulses for {total} records, {self.pairs} of them "
+                             f"overflow pairs")
         dut._log.info(f"{total} completions, at most {self.peak_unconsumed} unconsumed")
 
 
@@ -209,3 +266,26 @@ async def test_cpl_page_carry(dut):
     await bench.run(total=2000, hold_range=(300, 1200), consume_range=(50, 300), push_rate=0.95)
     if bench.peak_unconsumed != bench.size - 1:
         raise CheckError(f"at most {bench.peak_unconsumed} entries unconsumed, the ring was never full")
+
+
+@cocotb.test()
+async def test_cpl_reads(dut):
+    """reads answered out of order, some with an error response, mixed with overflow pairs"""
+    bench = CompletionBench(dut, seed=23, base=0x8000_0000, size_log2=8, latency=10)
+    bench.read_rate = 0.3
+    bench.pair_rate = 0.3
+    bench.read_delay = (1, 200)
+    await bench.start()
+    await bench.run(total=1500, hold_range=(0, 50), consume_range=(10, 60), push_rate=0.9)
+    if bench.reads < 300 or bench.read_errors < 50 or bench.pairs < 300:
+        raise CheckError(f"{bench.reads} reads, {bench.read_errors} with errors, {bench.pairs} pairs")
+
+
+@cocotb.test()
+async def test_cpl_read_answered_late(dut):
+    """a read at the head holds every completion behind it until its answer comes"""
+    bench = CompletionBench(dut, seed=24, base=0x1000, size_log2=8, latency=5)
+    bench.read_rate = 0.05
+    bench.read_delay = (500, 800)
+    await bench.start()
+    await bench.run(total=300, hold_range=(0, 5), consume_range=(20, 60), push_rate=0.5)

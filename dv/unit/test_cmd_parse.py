@@ -7,8 +7,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from dv.builder import Builder
 from dv.gen import generate, random_key, table1_build
-from dv.model import BUILD_NOW, Model
+from dv.model import Model
 from dv.model.cases import sequence_cases, validator_cases
+from dv.model.validate import BUILD_COMPLETE
 from dv.model.commands import (CmdStatus, Command, Opcode, fence, flush, map_write, node_write, nop, ovf_write,
                                slot_write)
 from dv.model.commands import read as read_command
@@ -20,6 +21,11 @@ WATCHDOG_CYCLES = 2000
 TRACE = bool(os.environ.get("ERY_TRACE"))
 ISSUING = {Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.OVF_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.READ, Opcode.FLUSH}
 BARRIER_OPS = {layouts.TOKEN_OPS[Opcode.FENCE], layouts.TOKEN_OPS[Opcode.FLUSH]}
+OVF_OP = layouts.TOKEN_OPS[Opcode.OVF_WR]
+READ_OP = layouts.TOKEN_OPS[Opcode.READ]
+MASK_BITS = 336
+READ_LEVEL_LEAF, READ_LEVEL_COUNTER = 12, 13
+READ_REQ = (("cpl_tag", 7), ("lane", 1), ("tree", 4), ("level", 4), ("row", 16), ("slot", 3), ("addr", 64))
 
 
 class ParseBench:
@@ -32,7 +38,7 @@ class ParseBench:
     def __init__(self, dut):
         self.dut = dut
         self.cfg = configuration(dut)
-        self.model = Model(self.cfg, build=BUILD_NOW)
+        self.model = Model(self.cfg, build=BUILD_COMPLETE)
         self.entries = deque()
         self.index = 0
         self.expected_completions = deque()
@@ -44,6 +50,14 @@ class ParseBench:
         self.quiet = 0
         self.space_rate = 1.0
         self.ready_rate = 1.0
+        self.mask_rate = 1.0
+        self.read_rate = 1.0
+        self.fed = 0
+        self.records = 0
+        self.record_entries = 0
+        self.overflow_tokens = 0
+        self.read_tokens = 0
+        self.push_edges = []
         self.rng = random.Random(5)
         self.held = []
         self.pushes = 0
@@ -69,6 +83,8 @@ class ParseBench:
         dut.barrier_done.value = 0
         dut.tok_space.value = 1
         dut.cpl_ready.value = 1
+        dut.mask_space.value = 1
+        dut.read_req_ready.value = 1
         await start_clock(dut)
         await reset(dut)
 
@@ -85,7 +101,7 @@ class ParseBench:
         for token in self.model.tokens[tokens_before:]:
             self.expected_tokens.append(token)
 
-    def check_token(self, word):
+    def check_token(self, word, mask=None, request=None):
         if not self.expected_tokens:
             raise CheckError(f"edge {self.edge}: token committed that no accepted command issues: "
                              f"{layouts.token_fields(word)}")
@@ -100,6 +116,23 @@ class ParseBench:
             fields["data"] = want.live_mask
         if want.op == Opcode.FLUSH:
             fields["data"] = want.flow
+        if want.op == Opcode.OVF_WR:
+            fields["data"] = want.codeword >> MASK_BITS
+            if mask is None or mask != want.codeword & ((1 << MASK_BITS) - 1):
+                raise CheckError(f"edge {self.edge}: overflow write {want.cmd_id}: mask part "
+                                 f"{'missing' if mask is None else hex(mask)}, expected "
+                                 f"{want.codeword & ((1 << MASK_BITS) - 1):#x}")
+            self.overflow_tokens += 1
+        elif mask is not None:
+            raise CheckError(f"edge {self.edge}: mask pushed with the token of command {want.cmd_id}")
+        if want.op == Opcode.READ:
+            self.check_read(want, got, request)
+            fields = {"op": READ_OP, "level": want.level,
+                      "data": want.lane << 16 | (want.row if want.level == READ_LEVEL_COUNTER else 0)}
+            if want.level != READ_LEVEL_COUNTER:
+                fields["row"] = want.row
+        elif request is not None:
+            raise CheckError(f"edge {self.edge}: read request with the token of command {want.cmd_id}")
         wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
         if wrong:
             detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
@@ -108,9 +141,32 @@ class ParseBench:
                              f"(got {dict((k, hex(v)) for k, v in got.items() if k != 'data')}; "
                              f"last statuses {history})")
 
-    def take_completion(self, word):
+    def check_read(self, want, got, request):
+        """A read goes out with its request; tree and slot count only where the level uses them."""
+        if request is None:
+            raise CheckError(f"edge {self.edge}: read {want.cmd_id} pushed without a read request")
+        pairs = {"lane": want.lane, "level": want.level, "row": want.row, "addr": want.address,
+                 "cpl_tag": got["cpl_tag"]}
+        if want.level <= self.cfg.levels or want.level == READ_LEVEL_LEAF:
+            pairs["tree"] = want.tree
+            if got["tree"] != want.tree:
+                raise CheckError(f"edge {self.edge}: read {want.cmd_id} token tree {got['tree']}")
+        if want.level == READ_LEVEL_LEAF:
+            pairs["slot"] = want.slot
+            if got["slot"] != want.slot:
+                raise CheckError(f"edge {self.edge}: read {want.cmd_id} token slot {got['slot']}")
+        wrong = {name: (request[name], value) for name, value in pairs.items() if request[name] != value}
+        if wrong:
+            detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
+            raise CheckError(f"edge {self.edge}: read request of command {want.cmd_id}: {detail}")
+        self.read_tokens += 1
+
+    def take_completion(self, word, pair=0):
         """Play the completion writer: a held record waits for the record that ends its batch."""
         got = layouts.cpl_fields(word)
+        got["pair"] = pair
+        self.records += 1
+        self.record_entries += 1 + pair
         if got["batch_held"]:
             if got["status"] != CmdStatus.OK or got["batch_abort"]:
                 raise CheckError(f"edge {self.edge}: held record of command {got['cmd_id']} with status "
@@ -133,6 +189,9 @@ class ParseBench:
             raise CheckError(f"edge {self.edge}: completion that no command asked for: {got}")
         want = self.expected_completions.popleft()
         pairs = {"cmd_id": want.cmd_id, "status": want.status, "opcode": want.opcode, "packets": 0, "bytes": 0}
+        # only a pair whose OVF_MASK fetch failed completes without its opcode
+        if want.status != CmdStatus.BUS_ERROR:
+            pairs["pair"] = int(want.opcode == Opcode.OVF_WR)
         if want.status == CmdStatus.OK and want.opcode in (Opcode.FENCE, Opcode.FLUSH):
             low, high = self.barrier_delay
             self.release_edge = self.edge + self.rng.randint(low, high)
@@ -163,8 +222,12 @@ class ParseBench:
             dut.cmd_bus_error.value = 0
         space = int(self.rng.random() < self.space_rate)
         ready = int(self.rng.random() < self.ready_rate)
+        mask_space = int(self.rng.random() < self.mask_rate)
+        read_ready = int(self.rng.random() < self.read_rate)
         dut.tok_space.value = space
         dut.cpl_ready.value = ready
+        dut.mask_space.value = mask_space
+        dut.read_req_ready.value = read_ready
         release = self.barrier_open and self.release_edge is not None and self.edge + 1 >= self.release_edge
         dut.barrier_done.value = int(release)
 
@@ -179,6 +242,7 @@ class ParseBench:
                               command.cmd_id, command.opcode, command.tree, command.level, command.row, command.slot)
             self.accept(*self.entries.popleft())
             self.index += 1
+            self.fed += 1
             progress = True
         if TRACE and (read(dut.tok_push) or read(dut.tok_commit) or read(dut.tok_rollback)):
             fields = layouts.token_fields(read(dut.tok_token))
@@ -186,6 +250,9 @@ class ParseBench:
                           self.edge, read(dut.tok_push), read(dut.tok_commit), read(dut.tok_rollback), space,
                           fields["tree"], fields["level"], fields["row"], fields["slot"], fields["cpl_tag"])
         push, commit, rollback = read(dut.tok_push), read(dut.tok_commit), read(dut.tok_rollback)
+        mask_push, read_valid = read(dut.mask_push), read(dut.read_req_valid)
+        if (mask_push or read_valid) and not push:
+            raise CheckError(f"edge {self.edge}: mask push {mask_push} or read request {read_valid} without a token")
         if commit and rollback:
             raise CheckError(f"edge {self.edge}: commit and rollback together")
         if rollback and (push or not self.pending):
@@ -196,7 +263,27 @@ class ParseBench:
             if not space:
                 raise CheckError(f"edge {self.edge}: token pushed while tok_space was low")
             word = read(dut.tok_token)
-            self.pending.append(word)
+            fields = layouts.token_fields(word)
+            if (fields["op"] == OVF_OP) != bool(mask_push) or (mask_push and not mask_space):
+                raise CheckError(f"edge {self.edge}: token op {fields['op']} with mask push {mask_push} "
+                                 f"and mask space {mask_space}")
+            request = None
+            if read_valid:
+                if fields["op"] != READ_OP or not read_ready or not commit or self.pending:
+                    raise CheckError(f"edge {self.edge}: read request with token op {fields['op']}, "
+                                     f"ready {read_ready}, commit {commit}, {len(self.pending)} uncommitted")
+                request = layouts.unpack_fields(read(dut.read_req), READ_REQ)
+                if request["cpl_tag"] != fields["cpl_tag"]:
+                    raise CheckError(f"edge {self.edge}: read request tag {request['cpl_tag']}, token tag "
+                                     f"{fields['cpl_tag']}")
+            elif fields["op"] == READ_OP:
+                raise CheckError(f"edge {self.edge}: read token without a read request")
+            tag = (self.records + read(dut.cpl_valid)) % self.cfg.cpl_entries
+            if fields["cpl_tag"] != tag:
+                raise CheckError(f"edge {self.edge}: token tag {fields['cpl_tag']}, its record is number {tag} "
+                                 f"of the completion buffer")
+            self.pending.append((word, read(dut.mask_data) if mask_push else None, request))
+            self.push_edges.append(self.edge)
             self.pushes += 1
             if len(self.pending) > self.cfg.max_batch:
                 raise CheckError(f"edge {self.edge}: {len(self.pending)} uncommitted tokens, more than the largest batch")
@@ -218,13 +305,13 @@ class ParseBench:
             self.pending.clear()
             self.rollbacks += 1
         if commit:
-            for word in self.pending:
-                self.check_token(word)
+            for word, mask, request in self.pending:
+                self.check_token(word, mask, request)
                 self.committed += 1
             self.pending.clear()
             progress = True
         if ready and read(dut.cpl_valid):
-            self.take_completion(read(dut.cpl_data))
+            self.take_completion(read(dut.cpl_data), read(dut.cpl_pair))
             progress = True
         if release:
             self.release_edges.append(self.edge)
@@ -247,6 +334,9 @@ class ParseBench:
             await self.cycle()
         if not read(self.dut.idle):
             raise CheckError("idle is low after every command completed")
+        if self.record_entries != self.fed:
+            raise CheckError(f"{self.records} records stand for {self.record_entries} ring entries, "
+                             f"{self.fed} were fed")
 
     async def set_inject(self, enabled):
         await self.drain()
@@ -338,7 +428,7 @@ async def entry_order_and_bus_errors(dut):
     bench.queue(commands, errors)
     await bench.drain()
     statuses = [c.status for c in bench.model.completions]
-    for status in (CmdStatus.BUS_ERROR, CmdStatus.NOT_SUPPORTED, CmdStatus.BAD_OPCODE, CmdStatus.OK):
+    for status in (CmdStatus.BUS_ERROR, CmdStatus.BATCH_ABORTED, CmdStatus.BAD_OPCODE, CmdStatus.OK):
         if status not in statuses:
             raise CheckError(f"no completion with status {status.name}")
     dut._log.info("%d completions checked, %d bus errors", bench.completed, statuses.count(CmdStatus.BUS_ERROR))
@@ -447,7 +537,7 @@ async def reset_in_traffic(dut):
     for _ in range(4):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        for name in ("tok_push", "tok_commit", "cpl_valid"):
+        for name in ("tok_push", "tok_commit", "mask_push", "read_req_valid", "cpl_valid"):
             if read(getattr(dut, name)):
                 raise CheckError(f"{name} asserted in reset")
         await FallingEdge(dut.clk)
@@ -469,7 +559,7 @@ def legal_write(cfg, rng, pool):
     """A random write that the model accepts on its own."""
     while True:
         command = random_write(cfg, rng, pool)
-        if Model(cfg, build=BUILD_NOW).submit(command)[0].status == CmdStatus.OK:
+        if Model(cfg, build=BUILD_COMPLETE).submit(command)[0].status == CmdStatus.OK:
             return command
 
 
@@ -648,3 +738,156 @@ async def random_batches(dut):
     for status in (CmdStatus.BATCH_TOO_LONG, CmdStatus.BATCH_ABORTED, CmdStatus.BAD_BATCH):
         if status not in statuses:
             raise CheckError(f"no completion with status {status.name}")
+
+
+def random_overflow(cfg, rng, cmd_id=0, chain=0, inject=None):
+    entry = OverflowEntry(int(rng.random() < 0.9), rng.randrange(cfg.flows + (cfg.flows >> 4)),
+                          rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS))
+    row = rng.randrange(cfg.ovf_entries + 2)
+    return ovf_write(row, entry, cmd_id=cmd_id, chain=chain, inject=inject)
+
+
+def random_read(cfg, rng, cmd_id=0):
+    level = rng.choice(list(range(cfg.levels + 1)) + [5, 11, 12, 12, 13, 13, 14, 14, 15, 15])
+    if level <= cfg.levels:
+        row = rng.randrange(cfg.rows(level) + 1)
+    elif level == READ_LEVEL_LEAF:
+        row = rng.randrange(cfg.leaf_rows + 1)
+    elif level == READ_LEVEL_COUNTER:
+        row = rng.choice((rng.randrange(cfg.flows), cfg.flows - 1, cfg.flows, rng.randrange(cfg.flows, 1 << 16)))
+    elif level == 14:
+        row = rng.choice((0, 0, 0, 1))
+    else:
+        row = rng.randrange(cfg.ovf_entries + 1)
+    tree = rng.randrange(cfg.trees + 1) if rng.random() < 0.3 else rng.randrange(16)
+    if rng.random() < 0.6:
+        tree = rng.randrange(cfg.trees)
+    address = rng.getrandbits(64) & ~0x3F
+    if rng.random() < 0.05:
+        address |= 0x20
+    return read_command(tree, level, row, rng.randrange(8), rng.randrange(2), address, cmd_id=cmd_id)
+
+
+@cocotb.test()
+async def overflow_writes(dut):
+    """Overflow pairs alone and in batches, with injection at both ends of the 700-bit codeword."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    rng = random.Random(41)
+    pool = rule_pool(cfg)
+    for phase, (enabled, mask_rate, space_rate) in enumerate(((False, 1.0, 1.0), (True, 0.3, 1.0),
+                                                               (True, 1.0, 0.5), (False, 0.5, 0.5))):
+        await bench.set_inject(enabled)
+        bench.mask_rate, bench.space_rate = mask_rate, space_rate
+        entries, errors = [], []
+        for number in range(120):
+            cmd_id = phase << 12 | number
+            choice = rng.random()
+            if choice < 0.15:
+                entries.append(random_write(cfg, rng, pool).with_id(cmd_id))
+                errors.append(False)
+                continue
+            inject = None
+            if rng.random() < 0.4:
+                positions = (0, 1, 335, 336, 688, 689, 698, 699, 700, rng.randrange(700))
+                inject = [rng.choice(positions) for _ in range(rng.choice((1, 2)))]
+            pair = random_overflow(cfg, rng, cmd_id=cmd_id, chain=int(rng.random() < 0.4), inject=inject)
+            if rng.random() < 0.05:
+                pair[1] = Command.from_bytes(corrupt(pair[1], rng))
+            entries += pair
+            errors += [rng.random() < 0.03, rng.random() < 0.03]
+        entries.append(nop(phase << 12 | 0xFFF))
+        errors.append(False)
+        bench.queue(entries, errors)
+        await bench.drain()
+
+    # the largest batch made only of overflow writes, then one pair too many
+    bench.mask_rate = bench.space_rate = 1.0
+    await bench.set_inject(False)
+    for length in (cfg.max_batch, cfg.max_batch + 1):
+        entries = []
+        for number in range(length):
+            entry = OverflowEntry(1, number, rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS))
+            entries += ovf_write(number % cfg.ovf_entries, entry, cmd_id=number, chain=int(number < length - 1))
+        bench.queue(entries)
+        await bench.drain()
+    statuses = {c.status for c in bench.model.completions}
+    for status in (CmdStatus.OK, CmdStatus.BAD_ROW, CmdStatus.BAD_FLOW, CmdStatus.BAD_INJECT, CmdStatus.BATCH_ABORTED,
+                   CmdStatus.BATCH_TOO_LONG, CmdStatus.BUS_ERROR):
+        if status not in statuses:
+            raise CheckError(f"no completion with status {status.name}")
+    if bench.overflow_tokens < 150:
+        raise CheckError(f"only {bench.overflow_tokens} overflow tokens checked")
+    dut._log.info("%d overflow tokens checked, statuses %s", bench.overflow_tokens, sorted(statuses))
+
+
+@cocotb.test()
+async def reads(dut):
+    """Reads of every level, alone, chained and behind open batches, with the read-back unit full at times."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    rng = random.Random(42)
+    pool = rule_pool(cfg)
+    for phase, read_rate in enumerate((1.0, 0.2, 0.6)):
+        bench.read_rate = read_rate
+        bench.space_rate = 0.7 if phase == 2 else 1.0
+        commands = []
+        for _ in range(150):
+            choice = rng.random()
+            if choice < 0.55:
+                command = random_read(cfg, rng)
+            elif choice < 0.65:
+                command = chained(random_read(cfg, rng))
+            elif choice < 0.9:
+                command = chained(legal_write(cfg, rng, pool))
+            else:
+                command = legal_write(cfg, rng, pool)
+            commands.append(command)
+        commands.append(nop())
+        bench.queue(numbered(commands, phase << 12))
+        await bench.drain()
+
+    # a read behind the largest batch, and reads on both sides of a batch
+    largest = [chained(legal_write(cfg, rng, pool)) for _ in range(cfg.max_batch)]
+    around = [read_command(0, 1, 0, 0, 1, 0x1000), chained(legal_write(cfg, rng, pool)), legal_write(cfg, rng, pool),
+              read_command(1, READ_LEVEL_LEAF, 3, 5, 0, 0x2000)]
+    bench.queue(numbered(largest + [read_command(0, 0, 0, 0, 0, 0x40), nop()] + around, 0x4000))
+    await bench.drain()
+    statuses = {c.status for c in bench.model.completions}
+    for status in (CmdStatus.OK, CmdStatus.BAD_TREE, CmdStatus.BAD_LEVEL, CmdStatus.BAD_ROW, CmdStatus.BAD_FLOW,
+                   CmdStatus.RESERVED, CmdStatus.BAD_BATCH, CmdStatus.BATCH_ABORTED):
+        if status not in statuses:
+            raise CheckError(f"no completion with status {status.name}")
+    if bench.read_tokens < 60:
+        raise CheckError(f"only {bench.read_tokens} read tokens checked")
+    dut._log.info("%d reads checked, statuses %s", bench.read_tokens, sorted(statuses))
+
+
+@cocotb.test()
+async def token_rates(dut):
+    """With every port ready, writes and reads leave at one token a cycle and overflow writes at one in two."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    rng = random.Random(43)
+    pool = rule_pool(cfg)
+    count = 200
+    streams = (
+        ("writes", [legal_write(cfg, rng, pool) for _ in range(count)], 1),
+        ("reads", [read_command(rng.randrange(cfg.trees), READ_LEVEL_LEAF, rng.randrange(cfg.leaf_rows), 0, 0,
+                                0x1000) for _ in range(count)], 1),
+        ("overflow writes", [entry for number in range(count)
+                             for entry in ovf_write(number % cfg.ovf_entries,
+                                                    OverflowEntry(1, number, number, ~number % (1 << 336)))], 2),
+    )
+    for name, entries, cycles in streams:
+        bench.push_edges = []
+        bench.queue(numbered(entries) if cycles == 1 else entries)
+        await bench.drain()
+        span = bench.push_edges[-1] - bench.push_edges[0]
+        if len(bench.push_edges) != count or span > cycles * (count - 1):
+            raise CheckError(f"{name}: {len(bench.push_edges)} tokens over {span} cycles, "
+                             f"expected {count} over {cycles * (count - 1)}")
+        dut._log.info("%s: %d tokens in %d cycles", name, count, span + 1)

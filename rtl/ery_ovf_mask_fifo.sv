@@ -1,0 +1,186 @@
+module ery_ovf_mask_fifo #(
+    parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    localparam int unsigned DEPTH = CFG.ovf_mask_fifo_depth,
+    localparam int unsigned MASK_W = ery_pkg::KEY_W
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              push_valid,
+    input  logic [MASK_W-1:0] push_mask,
+    output logic              push_ready,
+    input  logic              commit,
+    input  logic              rollback,
+    output logic              head_valid,
+    output logic [MASK_W-1:0] head,
+    input  logic              pop
+);
+
+  localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
+
+  if (DEPTH < 2 || DEPTH < CFG.max_batch) begin : g_bad_config
+    $error("ery_ovf_mask_fifo: depth %0d must hold the largest batch %0d", DEPTH, CFG.max_batch);
+  end
+
+  function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
+    return (addr == LAST) ? '0 : addr + 1'b1;
+  endfunction
+
+  logic               push;
+  logic [ ADDR_W-1:0] write_ptr_q;
+  logic [ ADDR_W-1:0] write_ptr_pushed;
+  logic [ ADDR_W-1:0] commit_ptr_q;
+  logic [ ADDR_W-1:0] fetch_ptr_q;
+  logic [COUNT_W-1:0] pending_q;
+  logic [COUNT_W-1:0] committed_q;
+  logic [COUNT_W-1:0] unread_q;
+  logic [COUNT_W-1:0] newly_committed;
+  logic [COUNT_W-1:0] used;
+
+  logic               read;
+  logic               read_busy_q;
+  logic [ MASK_W-1:0] read_data;
+  logic [        1:0] out_count;
+  logic               head_valid_q;
+  logic [ MASK_W-1:0] head_q;
+  logic               skid_valid_q;
+  logic [ MASK_W-1:0] skid_q;
+
+  // space and commit
+  assign used = committed_q + pending_q;
+  assign push_ready = (used != COUNT_FULL);
+  assign push = push_valid && push_ready;
+  assign write_ptr_pushed = push ? next_addr(write_ptr_q) : write_ptr_q;
+  assign newly_committed = commit ? pending_q + COUNT_W'(push) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q  <= '0;
+      commit_ptr_q <= '0;
+      pending_q    <= '0;
+      committed_q  <= '0;
+    end else begin
+      write_ptr_q <= rollback ? commit_ptr_q : write_ptr_pushed;
+      if (commit) begin
+        commit_ptr_q <= write_ptr_pushed;
+      end
+      pending_q   <= (commit || rollback) ? '0 : pending_q + COUNT_W'(push);
+      committed_q <= committed_q + newly_committed - COUNT_W'(pop);
+    end
+  end
+
+  // storage
+  // only committed entries are read, and an entry is committed in its push cycle at the
+  // earliest, so a read never meets the write of its own address
+  ery_ram_2p #(
+      .WIDTH        (MASK_W),
+      .DEPTH        (DEPTH),
+      .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
+  ) u_entries (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(write_ptr_q),
+      .wr_data(push_mask),
+      .rd_en  (read),
+      .rd_addr(fetch_ptr_q),
+      .rd_data(read_data)
+  );
+
+  // head prefetch
+  // the head and skid registers and the read in flight hold at most two entries, enough for
+  // one pop per cycle across the read latency
+  assign out_count = 2'(head_valid_q) + 2'(skid_valid_q) + 2'(read_busy_q);
+  assign read = (unread_q != '0) && (out_count - 2'(pop) < 2'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_ptr_q <= '0;
+      unread_q    <= '0;
+      read_busy_q <= 1'b0;
+    end else begin
+      if (read) begin
+        fetch_ptr_q <= next_addr(fetch_ptr_q);
+      end
+      unread_q    <= unread_q + newly_committed - COUNT_W'(read);
+      read_busy_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (head_valid_q && !pop) begin
+      skid_valid_q <= skid_valid_q || read_busy_q;
+    end else begin
+      head_valid_q <= skid_valid_q || read_busy_q;
+      skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid_q && !pop) begin
+      if (!skid_valid_q && read_busy_q) begin
+        skid_q <= read_data;
+      end
+    end else if (skid_valid_q) begin
+      head_q <= skid_q;
+    end else if (read_busy_q) begin
+      head_q <= read_data;
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head = head_q;
+
+`ifndef SYNTHESIS
+  push_only_with_space :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready);
+
+  pop_only_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid_q);
+
+  commit_or_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
+
+  rollback_without_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !push_valid);
+
+  prefetch_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
+
+  skid_only_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_q |-> head_valid_q && !read_busy_q);
+
+  occupancy_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used <= COUNT_FULL && unread_q <= committed_q);
+
+  head_is_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid_q |-> 32'(committed_q) >= 32'(out_count));
+
+  head_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid_q && !pop |=> head_valid_q && $stable(
+      head_q
+  ));
+
+  // the entries still to be read are exactly those from the fetch pointer up to the commit
+  // pointer, so nothing beyond the commit pointer is ever read
+  logic [COUNT_W:0] unread_span;
+
+  assign unread_span = (commit_ptr_q >= fetch_ptr_q) ?
+      (COUNT_W + 1)'(commit_ptr_q - fetch_ptr_q)
+      : (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'(commit_ptr_q) - (COUNT_W + 1)'(fetch_ptr_q);
+
+  nothing_uncommitted_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (unread_q == COUNT_FULL) ? (unread_span == '0)
+      : (unread_span == (COUNT_W + 1)'(unread_q)));
+`endif
+
+endmodule
