@@ -3,7 +3,8 @@ module ery_stats #(
     parameter int unsigned LANE = 0,
     parameter type stats_op_t = ery_pkg::stats_op_t,
     parameter type sweep_req_t = ery_pkg::sweep_req_t,
-    parameter type sweep_rsp_t = ery_pkg::sweep_rsp_t
+    parameter type sweep_rsp_t = ery_pkg::sweep_rsp_t,
+    parameter type counter_read_t = ery_pkg::counter_read_t
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -23,7 +24,9 @@ module ery_stats #(
     output logic                                         flush_rsp_valid,
     output ery_pkg::flush_counts_t                       flush_rsp,
     output logic                                         err_valid,
-    output ery_pkg::elog_loc_t                           err_loc
+    output ery_pkg::elog_loc_t                           err_loc,
+    output logic                                         counter_read_valid,
+    output counter_read_t                                counter_read
 );
 
   localparam int unsigned FLOW_W = ery_pkg::FLOW_W;
@@ -35,6 +38,9 @@ module ery_stats #(
   localparam int unsigned ADDR_W = ery_pkg::clog2_min1(FLOWS);
   localparam int unsigned BANKS = 2;
   localparam int unsigned HALF_W = 32;
+  localparam int unsigned CPL_TAG_W = ery_pkg::CPL_TAG_W;
+  localparam int unsigned READS = CFG.read_entries;
+  localparam int unsigned READ_INDEX_W = ery_pkg::clog2_min1(READS);
 
   // each bank is split into parts of at most 2,048 rows, which the initialization walk writes in
   // parallel to keep it short
@@ -60,6 +66,8 @@ module ery_stats #(
     logic                    clear;
     logic                    sweep;
     logic                    flush;
+    logic [READS-1:0]        serve;
+    logic [READS-1:0]        zero;
     logic [LEN_W-1:0]        length;
     logic [31:0]             time_stamp;
   } rmw_op_t;
@@ -81,6 +89,10 @@ module ery_stats #(
     return valid_a && valid_b && (bank_a == bank_b) && (flow_a == flow_b);
   endfunction
 
+  function automatic logic op_writes(logic valid, logic add, logic clear);
+    return valid && (add || clear);
+  endfunction
+
   logic arrival_bank;
   logic init_done_q;
   logic [PART_ADDR_W-1:0] init_row_q;
@@ -92,7 +104,32 @@ module ery_stats #(
   logic flush_take;
   logic flush_second;
   logic sweep_take;
+  logic hit_or_flush;
+  rmw_op_t op_base;
   rmw_op_t op_next;
+
+  logic read_arrive;
+  logic [READS-1:0] read_valid_q;
+  logic [READS-1:0] read_wait_q;
+  logic [READS-1:0] read_wait_bank_q;
+  logic [READS-1:0] read_after_q;
+  logic [READS-1:0][BANKS-1:0] read_got_q;
+  logic [FLOW_W-1:0] read_flow_q[READS];
+  logic [CPL_TAG_W-1:0] read_tag_q[READS];
+  logic [BANKS-1:0][COUNTER_CW_W-1:0] read_word_q[READS];
+  logic [READS-1:0] read_new;
+  logic read_new_after;
+  logic [READS-1:0] read_wait_match;
+  logic read_wait_here;
+  logic read_idle;
+  logic [READ_INDEX_W-1:0] read_pick;
+  logic [READ_INDEX_W-1:0] read_gap_pick;
+  logic [READS-1:0] read_serve_wait;
+  logic [READS-1:0] read_after_all;
+  logic [READS-1:0] read_done;
+  logic [READ_INDEX_W-1:0] read_out;
+  logic counter_read_valid_q;
+  counter_read_t counter_read_q;
 
   rmw_op_t op_read_q;
   rmw_op_t op_capture_q;
@@ -130,6 +167,11 @@ module ery_stats #(
   counts_t base;
   counts_t add_base;
   counts_t returned_q;
+  logic [COUNTER_CW_W-1:0] raw_q;
+  logic [COUNTER_CW_W-1:0] returned_raw_q;
+  logic returned_forwarded_q;
+  logic [COUNTER_CW_W-1:0] returned_codeword;
+  logic [COUNTER_CW_W-1:0] read_codeword;
   logic [HALF_W:0] packets_sum_q;
   logic [HALF_W:0] low_sum_q;
   logic [HALF_W-1:0] high_q;
@@ -183,34 +225,134 @@ module ery_stats #(
   // that keys behind the flush count towards the next use of the index.
   assign arrival_bank = phase_i ^ ARRIVAL_FLIP;
   assign wait_here = flush_wait_q.valid && (flush_wait_q.bank == arrival_bank);
-  assign flush_take = init_done_q && stats_op_i.valid && stats_op_i.flush;
+  assign read_arrive = init_done_q && stats_op_i.valid && stats_op_i.read;
+  assign hit_or_flush = init_done_q && stats_op_i.valid && !stats_op_i.read;
+  assign flush_take = hit_or_flush && stats_op_i.flush;
   assign flush_second = init_done_q && wait_here
       && (!stats_op_i.valid || (!stats_op_i.flush && stats_op_i.flow == flush_wait_q.flow));
-  assign sweep_take = init_done_q && !stats_op_i.valid && !wait_here && sweep_req_valid
-      && (sweep_req.bank == arrival_bank);
+  assign sweep_take = init_done_q && !stats_op_i.valid && !wait_here && !read_wait_here
+      && sweep_req_valid && (sweep_req.bank == arrival_bank);
   assign sweep_req_ready = sweep_take;
 
+  // counter reads
+  // a read takes its own bank in its slot and waits for the other bank like a flush's second
+  // clear. any later operation on its flow in that bank, or an idle read phase, serves it, and a
+  // hit or clear that serves it returns the row from before its own change. a read behind a
+  // pending second clear of its flow must see the cleared row, so it is marked and gets zero.
   always_comb begin
-    op_next = '0;
-    op_next.bank = arrival_bank;
-    op_next.length = stats_op_i.length;
-    op_next.time_stamp = timestamp_i;
-    if (init_done_q && stats_op_i.valid) begin
-      op_next.valid = 1'b1;
-      op_next.flow  = stats_op_i.flow;
-      op_next.add   = !stats_op_i.flush;
-      op_next.clear = stats_op_i.flush || flush_second;
-      op_next.flush = stats_op_i.flush || flush_second;
+    read_new = '0;
+    for (int e = READS - 1; e >= 0; e--) begin
+      if (!read_valid_q[e]) begin
+        read_new = READS'(1) << e;
+      end
+    end
+  end
+
+  assign read_new_after = flush_wait_q.valid && (flush_wait_q.flow == stats_op_i.flow);
+
+  for (genvar e = 0; e < READS; e++) begin : g_read_match
+    assign read_wait_match[e] = read_wait_q[e] && (read_wait_bank_q[e] == arrival_bank);
+    assign read_serve_wait[e] = read_wait_match[e] && op_base.valid
+        && (read_flow_q[e] == op_base.flow);
+  end
+
+  assign read_wait_here = |read_wait_match;
+  assign read_idle = init_done_q && !stats_op_i.valid && !flush_second && read_wait_here;
+  assign read_after_all = read_after_q | (read_arrive && read_new_after ? read_new : '0);
+
+  always_comb begin
+    read_pick = '0;
+    read_gap_pick = '0;
+    for (int e = READS - 1; e >= 0; e--) begin
+      if (read_wait_match[e]) begin
+        read_pick = READ_INDEX_W'(e);
+      end
+      if (read_wait_q[e]) begin
+        read_gap_pick = READ_INDEX_W'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    op_base = '0;
+    op_base.bank = arrival_bank;
+    op_base.length = stats_op_i.length;
+    op_base.time_stamp = timestamp_i;
+    if (hit_or_flush) begin
+      op_base.valid = 1'b1;
+      op_base.flow  = stats_op_i.flow;
+      op_base.add   = !stats_op_i.flush;
+      op_base.clear = stats_op_i.flush || flush_second;
+      op_base.flush = stats_op_i.flush || flush_second;
+    end else if (read_arrive) begin
+      op_base.valid = 1'b1;
+      op_base.flow  = stats_op_i.flow;
+      op_base.clear = flush_second;
+      op_base.flush = flush_second;
     end else if (flush_second) begin
-      op_next.valid = 1'b1;
-      op_next.flow  = flush_wait_q.flow;
-      op_next.clear = 1'b1;
-      op_next.flush = 1'b1;
+      op_base.valid = 1'b1;
+      op_base.flow  = flush_wait_q.flow;
+      op_base.clear = 1'b1;
+      op_base.flush = 1'b1;
+    end else if (read_idle) begin
+      op_base.valid = 1'b1;
+      op_base.flow  = read_flow_q[read_pick];
     end else if (sweep_take) begin
-      op_next.valid = 1'b1;
-      op_next.flow  = sweep_req.flow;
-      op_next.clear = 1'b1;
-      op_next.sweep = 1'b1;
+      op_base.valid = 1'b1;
+      op_base.flow  = sweep_req.flow;
+      op_base.clear = 1'b1;
+      op_base.sweep = 1'b1;
+    end
+  end
+
+  always_comb begin
+    op_next = op_base;
+    op_next.serve = read_serve_wait | (read_arrive ? read_new : '0);
+    op_next.zero = op_next.serve & read_after_all & {READS{op_base.flush}};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+      read_wait_q  <= '0;
+      read_after_q <= '0;
+      read_got_q   <= '0;
+    end else begin
+      read_wait_q <= read_wait_q & ~read_serve_wait;
+      if (flush_second) begin
+        read_after_q <= '0;
+      end
+      if (read_arrive) begin
+        read_valid_q <= read_valid_q | read_new;
+        read_wait_q  <= (read_wait_q & ~read_serve_wait) | read_new;
+        if (read_new_after && !flush_second) begin
+          read_after_q <= read_after_q | read_new;
+        end
+      end
+      for (int e = 0; e < READS; e++) begin
+        if (read_arrive && read_new[e]) begin
+          read_got_q[e] <= '0;
+        end else if (op_carry_q.serve[e]) begin
+          read_got_q[e][op_carry_q.bank] <= 1'b1;
+        end
+      end
+      if (|read_done) begin
+        read_valid_q[read_out] <= 1'b0;
+        read_after_q[read_out] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < READS; e++) begin
+      if (read_arrive && read_new[e]) begin
+        read_wait_bank_q[e] <= !arrival_bank;
+        read_flow_q[e] <= stats_op_i.flow;
+        read_tag_q[e] <= stats_op_i.cpl_tag;
+      end
+      if (op_carry_q.serve[e]) begin
+        read_word_q[e][op_carry_q.bank] <= op_carry_q.zero[e] ? '0 : read_codeword;
+      end
     end
   end
 
@@ -241,8 +383,9 @@ module ery_stats #(
 
   assign flush_busy = flush_take || flush_busy_q || flush_rsp_valid_q;
   assign flush_flow = flush_take ? stats_op_i.flow : flush_flow_q;
-  assign flush_gap_req = flush_wait_q.valid;
-  assign flush_gap_bank = flush_wait_q.bank;
+  // a waiting counter read asks for a gap as a waiting second clear does
+  assign flush_gap_req = flush_wait_q.valid || (|read_wait_q);
+  assign flush_gap_bank = flush_wait_q.valid ? flush_wait_q.bank : read_wait_bank_q[read_gap_pick];
 
   // operation pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,7 +498,9 @@ module ery_stats #(
           op_check_q.valid,
           op_check_q.bank,
           op_check_q.flow,
-          op_carry_q.valid,
+          op_writes(
+              op_carry_q.valid, op_carry_q.add, op_carry_q.clear
+          ),
           op_carry_q.bank,
           op_carry_q.flow
       );
@@ -373,6 +518,7 @@ module ery_stats #(
   // an uncorrectable row restarts from zero with the poison bit set
   always_ff @(posedge clk) begin
     if (op_check_q.valid) begin
+      raw_q <= codeword_q;
       single_q <= err_single;
       double_q <= err_double;
       if (err_double) begin
@@ -399,6 +545,8 @@ module ery_stats #(
   always_ff @(posedge clk) begin
     if (op_add_q.valid) begin
       returned_q <= base;
+      returned_raw_q <= raw_q;
+      returned_forwarded_q <= near_q || far_q;
       packets_sum_q <= {1'b0, add_base.packets} + 1'b1;
       low_sum_q <= {1'b0, add_base.bytes[HALF_W-1:0]} + (HALF_W + 1)'(op_add_q.length);
       high_q <= add_base.bytes[2*HALF_W-1:HALF_W];
@@ -412,7 +560,8 @@ module ery_stats #(
     if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= op_add_q.valid && !near_q && !far_q && (single_q || double_q);
+      err_valid_q <= op_writes(op_add_q.valid, op_add_q.add, op_add_q.clear) && !near_q && !far_q &&
+          (single_q || double_q);
     end
   end
 
@@ -464,7 +613,7 @@ module ery_stats #(
       write_valid_q   <= 1'b0;
       written_valid_q <= '0;
     end else begin
-      write_valid_q   <= op_carry_q.valid;
+      write_valid_q   <= op_writes(op_carry_q.valid, op_carry_q.add, op_carry_q.clear);
       written_valid_q <= {written_valid_q[0], write_valid_q};
     end
   end
@@ -477,6 +626,49 @@ module ery_stats #(
     written_q[0]   <= write_q;
     written_q[1]   <= written_q[0];
   end
+
+  // counter read data
+  // a row taken from a forwarded write was never stored, so it is encoded here. a row read from
+  // the bank goes out as stored, errors included, for read-back to classify.
+  ery_secded_enc #(
+      .DATA_W(COUNTER_W)
+  ) u_read_encode (
+      .data    (returned_q),
+      .codeword(returned_codeword)
+  );
+
+  assign read_codeword = returned_forwarded_q ? returned_codeword : returned_raw_q;
+
+  for (genvar e = 0; e < READS; e++) begin : g_read_done
+    assign read_done[e] = read_valid_q[e] && (&read_got_q[e]);
+  end
+
+  always_comb begin
+    read_out = '0;
+    for (int e = READS - 1; e >= 0; e--) begin
+      if (read_done[e]) begin
+        read_out = READ_INDEX_W'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_read_valid_q <= 1'b0;
+    end else begin
+      counter_read_valid_q <= |read_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|read_done) begin
+      counter_read_q.cpl_tag  <= read_tag_q[read_out];
+      counter_read_q.codeword <= read_word_q[read_out];
+    end
+  end
+
+  assign counter_read_valid = counter_read_valid_q;
+  assign counter_read = counter_read_q;
 
   // sweep response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -549,8 +741,6 @@ module ery_stats #(
 
   logic unused_stats;
   assign unused_stats = ^{
-    stats_op_i.read,
-    stats_op_i.cpl_tag,
     syndrome,
     err_any,
     op_carry_q.length,
@@ -603,6 +793,22 @@ module ery_stats #(
       (sweep_req_valid && !sweep_req_ready) |=> !sweep_req_valid || $stable(
       sweep_req
   ));
+
+  read_finds_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) read_arrive |-> !(&read_valid_q));
+
+  read_is_no_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_op_i.valid && stats_op_i.read |-> !stats_op_i.flush);
+
+  for (genvar e = 0; e < READS; e++) begin : g_read_checks
+    read_bank_served_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        op_carry_q.serve[e] |-> read_valid_q[e] && !read_got_q[e][op_carry_q.bank]);
+  end
+
+  read_waits_only_while_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (read_wait_q & ~read_valid_q) == '0);
 
   one_flush_open :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -657,7 +863,7 @@ module ery_stats #(
           model_packets[b][f] <= '0;
         end
       end
-    end else if (op_next.valid) begin
+    end else if (op_writes(op_next.valid, op_next.add, op_next.clear)) begin
       model_packets[op_next.bank][op_next.flow[ADDR_W-1:0]] <=
           op_next.add ? (op_next.clear ? 32'd1 : model_count + 1'b1) : '0;
     end
@@ -676,6 +882,11 @@ module ery_stats #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (model_check_en && op_carry_q.valid && op_carry_q.add && !new_counts.error)
           |-> new_counts.packets == model_new[4]);
+
+  read_returns_the_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model_check_en && op_carry_q.valid && |(op_carry_q.serve & ~op_carry_q.zero)
+          && !returned_q.error) |-> returned_q.packets == model_return[4]);
 
   clear_returns_the_count :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,14 +14,19 @@ LENGTH_MAX = (1 << 14) - 1
 # rows of a bank written in parallel by the initialization walk
 PART_ROWS = 2048
 COUNTER_CODE = Secded(129)
+# counter reads the unit holds at once, as many as read-back has entries
+READ_ENTRIES = 4
 
 # error log location fields
 STATS_SOURCE = 3
 COUNTER_LEVEL = 13
 
 
-def pack_op(flow, length=0, flush=False):
-    return (1 << 31) | (int(flush) << 30) | (flow << 14) | length
+def pack_op(flow, length=0, flush=False, read_tag=None):
+    op = (1 << 31) | (int(flush) << 30) | (flow << 14) | length
+    if read_tag is not None:
+        op |= (1 << 39) | (read_tag << 32)
+    return op
 
 
 def pack_row(packets, nbytes, last, error):
@@ -148,6 +153,9 @@ class StatsBench:
         self.checked = 0
         self.rams = None
         self.backdoor = []
+        self.expect_reads = {}
+        self.planted_at = {}
+        self.next_tag = 0
 
     async def start(self):
         dut = self.dut
@@ -168,6 +176,8 @@ class StatsBench:
         self.expect_sweep.clear()
         self.expect_flush.clear()
         self.expect_events = []
+        self.expect_reads = {}
+        self.planted_at = {}
         self.flush_open = False
         # a request held through initialization must wait for init_done
         self.sweeps.append((0, 1))
@@ -208,6 +218,7 @@ class StatsBench:
         ram = self.ram(bank)
         self.backdoor.append(lambda: ram.write(flow, COUNTER_CODE.inject(ram.read(flow), positions)))
         self.model.planted[(bank, flow)] = "double" if len(positions) == 2 else "single"
+        self.planted_at[(bank, flow)] = positions
 
     def preload(self, bank, flow, packets, nbytes, last=0, error=0):
         self.quiet((bank, flow))
@@ -224,7 +235,8 @@ class StatsBench:
             self.expect_events.append(pack_location(self.lane, bank, flow, int(kind == "double")))
 
     async def step(self, op=None, sweep=None, rst_n=1):
-        """One cycle. op is ("hit", flow, length) or ("flush", flow); sweep forces a request this cycle."""
+        """One cycle. op is ("hit", flow, length), ("flush", flow) or ("read", flow); sweep forces a request
+        this cycle."""
         dut = self.dut
         await FallingEdge(dut.clk)
         for action in self.backdoor:
@@ -240,6 +252,10 @@ class StatsBench:
             dut.stats_op_i.value = 0
         elif op[0] == "hit":
             dut.stats_op_i.value = pack_op(op[1], op[2])
+        elif op[0] == "read":
+            tag = self.next_tag
+            self.next_tag = (self.next_tag + 37) % 128
+            dut.stats_op_i.value = pack_op(op[1], read_tag=tag)
         else:
             dut.stats_op_i.value = pack_op(op[1], flush=True)
         request = sweep if sweep is not None else (self.sweeps[0] if self.sweeps else None)
@@ -254,6 +270,16 @@ class StatsBench:
             self.last_touch[(bank, op[1])] = self.cycle
             if op[0] == "hit":
                 self.expect_event(bank, op[1], self.model.hit(bank, op[1], op[2], stamp))
+                self.planted_at.pop((bank, op[1]), None)
+            elif op[0] == "read":
+                if len(self.expect_reads) >= READ_ENTRIES or tag in self.expect_reads:
+                    raise CheckError("testbench issued more counter reads than the unit holds")
+                words = []
+                for read_bank in (0, 1):
+                    codeword = COUNTER_CODE.encode(pack_row(*self.model.rows.get((read_bank, op[1]), (0, 0, 0, 0))))
+                    positions = self.planted_at.get((read_bank, op[1]))
+                    words.append(COUNTER_CODE.inject(codeword, positions) if positions else codeword)
+                self.expect_reads[tag] = (op[1], words, self.cycle)
             else:
                 if self.flush_open:
                     raise CheckError("testbench issued a second flush while one is open")
@@ -262,6 +288,7 @@ class StatsBench:
                 self.expect_flush.append((op[1], counts))
                 for flush_bank, kind in kinds.items():
                     self.expect_event(flush_bank, op[1], kind)
+                    self.planted_at.pop((flush_bank, op[1]), None)
                     self.last_touch[(flush_bank, op[1])] = self.cycle + 50
 
         ready = read(dut.sweep_req_ready)
@@ -272,6 +299,7 @@ class StatsBench:
                 raise CheckError(f"cycle {self.cycle}: sweep accepted in a slot that is not free for it")
             counts, kind = self.model.clear(*request)
             self.expect_event(request[0], request[1], kind)
+            self.planted_at.pop(request, None)
             self.expect_sweep.append((request, counts))
             self.last_touch[request] = self.cycle
             if sweep is None:
@@ -302,6 +330,20 @@ class StatsBench:
                 raise CheckError(f"cycle {self.cycle}: flush_flow is not {flow}")
             self.flush_open = False
             self.checked += 1
+        if read(dut.counter_read_valid):
+            value = read(dut.counter_read)
+            tag = value >> (2 * COUNTER_CODE.width)
+            mask = (1 << COUNTER_CODE.width) - 1
+            words = [value & mask, (value >> COUNTER_CODE.width) & mask]
+            if tag not in self.expect_reads:
+                raise CheckError(f"cycle {self.cycle}: counter read with unknown tag {tag}")
+            flow, expected, _ = self.expect_reads.pop(tag)
+            if words != expected:
+                raise CheckError(
+                    f"cycle {self.cycle}: read of flow {flow} gave {[hex(w) for w in words]}, "
+                    f"expected {[hex(w) for w in expected]}"
+                )
+            self.checked += 1
         if read(dut.err_valid):
             location = read(dut.err_loc)
             if location not in self.expect_events:
@@ -320,6 +362,13 @@ class StatsBench:
             await self.step()
         raise CheckError("flush response missing")
 
+    async def wait_reads(self, limit=200):
+        for _ in range(limit):
+            if not self.expect_reads:
+                return
+            await self.step()
+        raise CheckError(f"counter reads missing: {sorted(self.expect_reads)}")
+
     async def audit(self, flows):
         """Sweeps every row of the flows and checks that nothing is left over."""
         for flow in flows:
@@ -333,9 +382,15 @@ class StatsBench:
         self.finish()
 
     def finish(self):
-        left = [len(self.sweeps), len(self.expect_sweep), len(self.expect_flush), len(self.expect_events)]
+        left = [
+            len(self.sweeps),
+            len(self.expect_sweep),
+            len(self.expect_flush),
+            len(self.expect_events),
+            len(self.expect_reads),
+        ]
         if any(left):
-            raise CheckError(f"requests, sweep, flush or events still expected: {left}")
+            raise CheckError(f"requests, sweep, flush, events or reads still expected: {left}")
         if self.checked == 0:
             raise CheckError("no response was checked")
 
@@ -571,3 +626,145 @@ async def reset_in_traffic(dut):
     await bench.step(("flush", 2))
     await bench.wait_flush()
     await bench.audit([0, 1, 2, 3])
+
+
+@cocotb.test()
+async def reads_see_hits_ahead(dut):
+    """Counter reads among hits on their flow in every slot, so each read's second bank rides on a hit."""
+    bench = await bench_of(dut)
+    rng = random.Random(23)
+    for index in range(200):
+        if index % 9 == 4 and len(bench.expect_reads) < READ_ENTRIES:
+            await bench.step(("read", 3))
+        else:
+            await bench.step(("hit", 3, rng.randint(64, 1518)))
+    await bench.wait_reads()
+    await same_bank_sequence(bench, [("hit", 5, 100), ("read", 5), ("hit", 5, 200), ("read", 5)])
+    await same_bank_sequence(bench, [("hit", 5, 300), ("hit", 6, 10), ("read", 5)])
+    await bench.wait_reads()
+    await bench.audit([3, 5, 6])
+
+
+@cocotb.test()
+async def read_waits_for_other_bank(dut):
+    """Hits on other flows hold a read's second bank back, and hits on its flow behind it are not seen."""
+    bench = await bench_of(dut)
+    for _ in range(12):
+        await bench.step(("hit", 20, 64))
+    await bench.step(("read", 20))
+    other_bank = 1 - bench.bank_of(bench.cycle)
+    bench.sweeps.append((other_bank, 21))
+    for cycle in range(30):
+        await bench.step(("hit", 21 + (cycle & 1), 60))
+        if not read(dut.flush_gap_req) or read(dut.flush_gap_bank) != other_bank:
+            raise CheckError("no gap request for the bank that a read waits for")
+        if read(dut.sweep_req_ready):
+            raise CheckError("sweep took the bank that a read waits for")
+    if not bench.expect_reads:
+        raise CheckError("read answered before its second bank was free")
+    await bench.step()
+    await bench.step()
+    await bench.wait_reads()
+    if read(dut.flush_gap_req):
+        raise CheckError("gap request left after the read")
+
+    # four reads at once, two of one flow, each waiting on the other bank
+    await bench.step(("read", 20))
+    await bench.step(("hit", 23, 64))
+    await bench.step(("read", 21))
+    await bench.step(("read", 20))
+    await bench.step(("hit", 20, 500))
+    await bench.step(("read", 22))
+    for _ in range(10):
+        await bench.step(("hit", 20, 7))
+    await bench.wait_reads()
+    await bench.audit([20, 21, 22, 23])
+
+
+@cocotb.test()
+async def reads_around_flush(dut):
+    """Reads ahead of a flush see the old counts, and reads behind it see the cleared rows."""
+    bench = await bench_of(dut)
+    for _ in range(10):
+        await bench.step(("hit", 30, 100))
+        await bench.step(("hit", 31, 100))
+    # read, then flush in the bank the read waits for
+    await bench.step(("read", 30))
+    await bench.step(("flush", 30))
+    await bench.wait_flush()
+    await bench.wait_reads()
+    for _ in range(6):
+        await bench.step(("hit", 30, 100))
+    # flush, then reads in both banks while its second clear waits behind other flows
+    await bench.step(("flush", 30))
+    await bench.step(("read", 30))
+    await bench.step(("hit", 31, 10))
+    await bench.step(("read", 30))
+    await bench.step(("hit", 31, 10))
+    await bench.step(("hit", 31, 10))
+    await bench.wait_flush()
+    await bench.wait_reads()
+    for _ in range(6):
+        await bench.step(("hit", 30, 100))
+    # flush, read in the other bank, then a hit that carries both
+    await bench.step(("flush", 30))
+    await bench.step(("hit", 31, 10))
+    await bench.step(("read", 30))
+    await bench.step(("hit", 30, 55))
+    await bench.wait_flush()
+    await bench.wait_reads()
+    await bench.audit([30, 31])
+
+
+@cocotb.test()
+async def read_returns_stored_row(dut):
+    """A read returns a row with an error as stored and logs nothing, and a forwarded row re-encoded."""
+    bench = await bench_of(dut)
+    for _ in range(6):
+        await bench.step(("hit", 40, 100))
+        await bench.step(("hit", 41, 100))
+    await bench.idle(12)
+    bench.plant(bench.next_bank(), 40, [17])
+    bench.plant(1 - bench.next_bank(), 40, [2, 90])
+    await bench.step(("read", 40))
+    await bench.wait_reads()
+    await bench.idle(12)
+    await bench.step(("read", 40))
+    await bench.wait_reads()
+    # the hits then find both errors, correct one and poison the other
+    await bench.step(("hit", 40, 1))
+    await bench.step(("hit", 40, 1))
+    await bench.idle(12)
+    await bench.step(("read", 40))
+    await bench.wait_reads()
+
+    # a single error under a hit in flight is never stored, so the read sees the corrected row
+    bench.plant(bench.next_bank(), 41, [5])
+    await bench.step(("hit", 41, 9))
+    await bench.step()
+    await bench.step(("read", 41))
+    await bench.wait_reads()
+    await bench.audit([40, 41])
+
+
+@cocotb.test()
+async def random_reads_hits_and_clears(dut):
+    """Reads, hits, sweeps and flushes at random on a few flows."""
+    bench = await bench_of(dut)
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 13)
+    flows = [0, 1, 2, bench.cfg.flows - 1]
+    for _ in range(4000):
+        roll = rng.random()
+        op = None
+        if roll < 0.6:
+            op = ("hit", rng.choice(flows), rng.randint(0, LENGTH_MAX))
+        elif roll < 0.66 and len(bench.expect_reads) < READ_ENTRIES:
+            op = ("read", rng.choice(flows))
+        elif roll < 0.68 and not bench.flush_open:
+            op = ("flush", rng.choice(flows))
+        if rng.random() < 0.1 and len(bench.sweeps) < 4:
+            bench.sweeps.append((rng.randint(0, 1), rng.choice(flows)))
+        await bench.step(op)
+    await bench.wait_flush()
+    await bench.wait_reads()
+    await bench.audit(flows)
