@@ -1,0 +1,916 @@
+import re
+from pathlib import Path
+
+import pyuvm
+
+from dv.model import EMPTY_NODE, FULL, REDUCED, CmdStatus, Opcode, fence, flush, node_write, nop, slot_write
+from dv.model import elog as elogmap
+from dv.model import regs as regmap
+from dv.model.elog import Location
+from dv.model.stats import RECORD_BYTES, Record
+from dv.tb.axil import RegAccess
+from dv.tb.ext_env import PortTree
+from dv.tb.reg_probes import RegsTest
+from dv.tb.ring import CMD_BYTES, CPL_BYTES
+from dv.tb.stream import ReadyPattern
+
+HEADER = Path(__file__).resolve().parents[2] / "include" / "ery_pce_regs.h"
+PREFIX = "ERY_PCE_"
+
+AXI_ID_CPL = 1
+AXI_ID_EXPORT = 3
+FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
+PATTERNS = (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000001)
+
+ACCESS_CODES = ("RO", "RW", "W1C", "WO")
+SIZES = (FULL, REDUCED)
+
+
+def record_dw0(**fields):
+    record = Record(**{"flow": 0, "error": 0, "phase": 0, "packets": 0, "bytes": 0, "last_hit": 0, **fields})
+    return int.from_bytes(record.to_bytes()[:4], "little")
+
+
+def header_values():
+    """Constants of the header that belong to no single register, from the model."""
+    values = {
+        "CMD_ENTRY_BYTES": CMD_BYTES,
+        "CPL_ENTRY_BYTES": CPL_BYTES,
+        "EXP_ENTRY_BYTES": RECORD_BYTES,
+        "LANES": REDUCED.lanes,
+        "LANE_STRIDE": regmap.LANE_STRIDE,
+        "ELOG_SRC_LOOKUP": elogmap.SOURCE_LOOKUP,
+        "ELOG_SRC_SCRUB": elogmap.SOURCE_SCRUB,
+        "ELOG_SRC_READ": elogmap.SOURCE_READ,
+        "ELOG_SRC_STATS": elogmap.SOURCE_STATS,
+        "ELOG_CLASS_CORRECTABLE": 0,
+        "ELOG_CLASS_UNCORRECTABLE": 1,
+        "ELOG_LEVEL_LEAF": elogmap.LEVEL_LEAF,
+        "ELOG_LEVEL_COUNTER": elogmap.LEVEL_COUNTER,
+        "ELOG_LEVEL_OVERFLOW": elogmap.LEVEL_OVERFLOW,
+        "EXP_DW0_FLOW_MASK": record_dw0(flow=0xFFFF),
+        "EXP_DW0_ERROR": record_dw0(error=1),
+        "EXP_DW0_PHASE": record_dw0(phase=1),
+    }
+    for opcode in Opcode:
+        values[f"OP_{opcode.name}"] = int(opcode)
+    for status in CmdStatus:
+        values[f"ST_{status.name}"] = int(status)
+    return values
+
+
+# #define lines of a C header. Object-like macros become integers and function-like ones functions of
+# their single argument, after other macros and the C suffixes of literals are resolved.
+class CHeader:
+    DEFINE = re.compile(r"^\s*#\s*define\s+(\w+)(?:\((\w+)\))?(?:\s+(.*?))?\s*$")
+    LITERAL = re.compile(r"\b(0[xX][0-9a-fA-F]+|[0-9]+)[uUlL]*\b")
+    NAME = re.compile(r"\b[A-Za-z_]\w*\b")
+    SAFE = re.compile(r"^[0-9a-fA-FxX\s()+\-*/<>|&~^]*$")
+
+    def __init__(self, path):
+        text = re.sub(r"/\*.*?\*/", " ", Path(path).read_text(), flags=re.S)
+        text = re.sub(r"//[^\n]*", " ", text)
+        self.bodies = {}
+        self.params = {}
+        for line in text.splitlines():
+            match = self.DEFINE.match(line)
+            if match and match.group(3):
+                name, param, body = match.groups()
+                self.bodies[name] = body
+                if param:
+                    self.params[name] = param
+        self.values = {}
+
+    def _expand(self, body, bound, depth=0):
+        if depth > 16:
+            raise ValueError(f"macro nesting too deep in {body}")
+        body = self.LITERAL.sub(r"\1", body)
+
+        def name(match):
+            word = match.group(0)
+            if word in bound:
+                return f"({bound[word]})"
+            if word in self.bodies and word not in self.params:
+                return f"({self._expand(self.bodies[word], {}, depth + 1)})"
+            raise ValueError(f"unknown name {word}")
+        return self.NAME.sub(name, body)
+
+    def _evaluate(self, text):
+        if not self.SAFE.match(text):
+            raise ValueError(f"not an integer expression: {text}")
+        return int(eval(text, {"__builtins__": {}}, {}))
+
+    def value(self, name):
+        return self._evaluate(self._expand(self.bodies[name], {}))
+
+    def call(self, name, argument):
+        return self._evaluate(self._expand(self.bodies[name], {self.params[name]: argument}))
+
+    def names(self):
+        return [name for name in self.bodies if name.startswith(PREFIX)]
+
+
+def check_header(header):
+    """Problems between the C header and the register table of the model, at both sizes."""
+    problems = []
+    claimed = set()
+
+    def take(name, required=True):
+        macro = PREFIX + name
+        if macro not in header.bodies:
+            if required:
+                problems.append(f"{macro} is missing")
+            return None
+        claimed.add(macro)
+        try:
+            return header.call(macro, 0) if macro in header.params else header.value(macro)
+        except (ValueError, SyntaxError) as error:
+            problems.append(f"{macro}: {error}")
+            return None
+
+    def expect(name, got, value):
+        if got is not None and got != value:
+            problems.append(f"{PREFIX}{name} is {got:#x}, the register table gives {value:#x}")
+
+    codes = {access: take(f"ACCESS_{access}") for access in ACCESS_CODES}
+    if len(set(codes.values())) != len(codes):
+        problems.append(f"access codes {codes} are not distinct")
+
+    for register in regmap.REGISTERS:
+        name = register.name
+        if name.startswith("LANE_"):
+            name, lane = name[:-1], int(name[-1])
+            if PREFIX + name not in header.params:
+                problems.append(f"{PREFIX}{name} is missing or takes no lane argument")
+            else:
+                claimed.add(PREFIX + name)
+                expect(f"{name}({lane})", header.call(PREFIX + name, lane), register.offset)
+        else:
+            expect(name, take(name), register.offset)
+        expect(f"{name}_ACCESS", take(f"{name}_ACCESS"), codes[register.access])
+
+        # one reset value, or one for each size where they differ
+        resets = {cfg.name: register.reset_value(cfg) for cfg in SIZES}
+        if register.reset is None:
+            expect(f"{name}_RESET", take(f"{name}_RESET", required=False), 0)
+        elif len(set(resets.values())) == 1:
+            expect(f"{name}_RESET", take(f"{name}_RESET"), resets[REDUCED.name])
+        else:
+            for cfg in SIZES:
+                expect(f"{name}_RESET_{cfg.name.upper()}", take(f"{name}_RESET_{cfg.name.upper()}"),
+                       resets[cfg.name])
+
+        for field in register.fields:
+            prefix = f"{name}_{field.name.upper()}"
+            required = field.width < 32
+            expect(f"{prefix}_SHIFT", take(f"{prefix}_SHIFT", required), field.lsb)
+            expect(f"{prefix}_MASK", take(f"{prefix}_MASK", required), field.mask)
+            if register.offset in regmap.WRITE_RANGES:
+                low, high = regmap.WRITE_RANGES[register.offset]
+                expect(f"{prefix}_MIN", take(f"{prefix}_MIN"), low)
+                expect(f"{prefix}_MAX", take(f"{prefix}_MAX"), high)
+
+    for name, value in header_values().items():
+        expect(name, take(name), value)
+
+    for name in header.names():
+        if name not in claimed:
+            problems.append(f"{name} is not in the register table of the model")
+    return problems
+
+
+# the location word of the error log against the field table of ELOG_LOC
+def check_location_fields():
+    problems = []
+    for field in regmap.ELOG_LOC_FIELDS:
+        ones = (1 << field.width) - 1
+        values = {"source": 0, "uncorrectable": 0, "lane": 0, "tree": 0, "level": 0, "slot": 0, "row": 0}
+        values[{"class": "uncorrectable"}.get(field.name, field.name)] = ones
+        if Location(**values).pack() != field.mask:
+            problems.append(f"ELOG_LOC {field.name}: the error log model packs it at {Location(**values).pack():#x}")
+    return problems
+
+
+def compare(problems, got, expected, what):
+    for offset, value in expected.items():
+        if got[offset] != value:
+            name = regmap.BY_OFFSET[offset].name
+            problems.append(f"{what}: {name} reads {got[offset]:#x}, expected {value:#x}")
+
+
+@pyuvm.test()
+class HeaderTest(RegsTest):
+    """The C header against the register table, and every register of the block at its offset: reset
+    value, access type, strobes, low address bits and unmapped offsets."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        cfg = env.cfg
+        problems = check_header(CHeader(HEADER)) + check_location_fields()
+        self.logger.info("header: %d problems", len(problems))
+
+        idle = regmap.idle_values(cfg)
+        compare(problems, await env.read_all(), idle, "after initialization")
+
+        async def write_read(offset, data, strb=0xF):
+            await regs.write(offset, data, strb)
+            return await regs.read(offset)
+
+        # access type of every register
+        for register in regmap.REGISTERS:
+            offset = register.offset
+            start = idle[offset]
+            seen = []
+            if register.access == "RO":
+                for data in (start ^ 0xFFFFFFFF, 0xFFFFFFFF, 0):
+                    seen.append((data, await write_read(offset, data), start))
+            elif register.access == "W1C":
+                seen.append((0xFFFFFFFF, await write_read(offset, 0xFFFFFFFF), 0))
+            elif register.access == "WO":
+                seen.append((1, await write_read(offset, 1), 0))
+                status = await regs.read(regmap.ELOG_STATUS)
+                if status != 0:
+                    problems.append(f"ELOG_STATUS reads {status:#x} after a pop of the empty log")
+            elif offset in regmap.DOORBELLS:
+                entries = 1 << idle[regmap.DOORBELL_SIZE[offset]]
+                stored = start
+                for data in (entries, 0xFFFF, entries - 1, 3, entries + 3, 0):
+                    if data < entries:
+                        stored = data
+                    seen.append((data, await write_read(offset, data), stored))
+            elif offset in regmap.WRITE_RANGES:
+                low, high = regmap.WRITE_RANGES[offset]
+                stored = start
+                for data in (low - 1, low, high, high + 1, 0, 1, low + 1, start):
+                    if regmap.accepts(offset, data):
+                        stored = data
+                    seen.append((data, await write_read(offset, data), stored))
+            else:
+                for data in PATTERNS:
+                    seen.append((data, await write_read(offset, data), data & register.mask))
+                seen.append((start, await write_read(offset, start), start))
+            for data, got, value in seen:
+                if got != value:
+                    problems.append(f"{register.access} {register.name}: write of {data:#x} reads back {got:#x}, "
+                                    f"expected {value:#x}")
+
+        # A range applies to the whole word written, so bits above the field put a value out of range.
+        for offset, data in ((regmap.CMD_TAIL, 0xFFFF0005), (regmap.TOKEN_SHARE, 0xFFFFFF05),
+                             (regmap.CMD_SIZE, 0xFFFFFFE7), (regmap.CPL_HEAD, 0x00010001)):
+            got = await write_read(offset, data)
+            if got != idle[offset]:
+                problems.append(f"{regmap.BY_OFFSET[offset].name}: write of {data:#x}, out of range by its bits "
+                                f"above the field, reads back {got:#x}, expected {idle[offset]:#x}")
+
+        # byte strobes and the ignored address bits
+        period = regmap.SCRUB_PERIOD
+        for data, strb, value in ((0x11223344, 0x5, 0x00220044), (0xAABBCCDD, 0xA, 0xAA22CC44),
+                                  (0x55555555, 0x0, 0xAA22CC44), (0x00000077, 0x1, 0xAA22CC77)):
+            got = await write_read(period, data, strb)
+            if got != value:
+                problems.append(f"SCRUB_PERIOD: write of {data:#x} with strobes {strb:#x} reads {got:#x}, "
+                                f"expected {value:#x}")
+        for low in (1, 2, 3):
+            await regs.write(period + low, 0x100 + low)
+            got = await regs.read(period + (low ^ 3))
+            if got != 0x100 + low:
+                problems.append(f"SCRUB_PERIOD: write at {period + low:#x} read at {period + (low ^ 3):#x} gives "
+                                f"{got:#x}, expected {0x100 + low:#x}")
+            got = await regs.read(regmap.ID + low)
+            if got != idle[regmap.ID]:
+                problems.append(f"ID read at {low:#x} gives {got:#x}")
+        await regs.write(period, 0)
+
+        # unmapped offsets read zero and take no write
+        unmapped = [offset for offset in range(0, regmap.ADDRESS_SPACE, 4) if offset not in regmap.BY_OFFSET]
+        writes = [regs.post(RegAccess(True, offset, 0xFFFFFFFF)) for offset in unmapped]
+        for access in writes:
+            await access.done.wait()
+        reads = [regs.post(RegAccess(False, offset)) for offset in unmapped]
+        for access in reads:
+            await access.done.wait()
+        nonzero = [(access.addr, access.data) for access in reads if access.data]
+        if nonzero:
+            problems.append(f"{len(nonzero)} unmapped offsets read nonzero, first "
+                            + ", ".join(f"{addr:#05x}={data:#x}" for addr, data in nonzero[:6]))
+        bad = [access.addr for access in writes + reads if access.resp != 0]
+        if bad:
+            problems.append(f"{len(bad)} unmapped accesses answered other than OKAY, first at {bad[0]:#05x}")
+        compare(problems, await env.read_all(), idle, "after writes to every unmapped offset")
+
+        irq = await env.irq_level()
+        if irq:
+            problems.append("irq high with IRQ_STATUS clear")
+        self.logger.info("%d registers, %d unmapped offsets, %d problems", len(regmap.REGISTERS), len(unmapped),
+                         len(problems))
+        bench.check(not problems, f"{len(problems)} register problems: " + "; ".join(problems))
+
+
+async def poll(env, offset, done, limit, what, step=100):
+    start = env.bench.cycle
+    while True:
+        value = await env.regs.read(offset)
+        if done(value):
+            return value
+        if env.bench.cycle - start > limit:
+            env.bench.fail(f"{what} not seen within {limit} cycles, {regmap.BY_OFFSET[offset].name} reads {value:#x}")
+        await env.bench.wait(step)
+
+
+@pyuvm.test()
+class InterruptTest(RegsTest):
+    """Every IRQ_STATUS bit set by its own event and cleared only by a one written to it, irq following
+    IRQ_STATUS and IRQ_ENABLE, and clears placed in the cycles around a completion's write response."""
+
+    budget = 80_000
+    response_delay = 48
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        cfg = env.cfg
+        problems = []
+        env.mem.write_latency = self.response_delay
+        await env.setup(inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        await bench.wait(self.response_delay + 8)
+
+        async def status():
+            return await regs.read(regmap.IRQ_STATUS)
+
+        def expect(got, value, what):
+            if got != value:
+                problems.append(f"{what}: IRQ_STATUS reads {got:#x}, expected {value:#x}")
+
+        # completion, then a rejected command
+        expect(await status(), regmap.IRQ_COMPLETION, "after the table was loaded")
+        done = await env.run_commands([flush(cfg.flows)])
+        bench.check(done[0].status == CmdStatus.BAD_FLOW, f"flush of flow {cfg.flows} completed {done[0].status}")
+        await bench.wait(self.response_delay + 8)
+        expect(await status(), regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR, "after a rejected command")
+
+        # export record
+        env.keys([tree.rule(5)], rate=0.2, lanes=(0,))
+        await regs.write(regmap.SWEEP_PERIOD, 200)
+        await bench.wait_until(lambda: env.export.records, 20_000, "an export record")
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        await env.drain()
+        await bench.wait(400)
+        expect(await status(), regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR | regmap.IRQ_EXPORT,
+               "after an export record")
+
+        # error log entry from a scrub
+        await env.load([node_write(cfg.spare, 1, 0, EMPTY_NODE, inject=[3])])
+        await env.set_scrub(2)
+        await poll(env, regmap.ECC_CORRECTED, lambda value: value >= 2, 12_000, "correction in both lanes")
+        await env.set_scrub(0)
+        await bench.wait(200)
+        expect(await status(), regmap.IRQ_ALL, "after a scrub event")
+        entries, _ = await env.read_log()
+        bench.check(len(entries) == 2, f"{len(entries)} log entries for one corrected row")
+
+        # enables and the irq level
+        if await env.irq_level():
+            problems.append("irq high with IRQ_ENABLE clear")
+        for bit in range(4):
+            await regs.write(regmap.IRQ_ENABLE, 1 << bit)
+            if not await env.irq_level():
+                problems.append(f"irq low with IRQ_STATUS {regmap.IRQ_ALL:#x} and IRQ_ENABLE {1 << bit:#x}")
+        await regs.write(regmap.IRQ_ENABLE, 0)
+        if await env.irq_level():
+            problems.append("irq high once IRQ_ENABLE was cleared")
+
+        # write one to clear
+        await regs.write(regmap.IRQ_STATUS, 0)
+        expect(await status(), regmap.IRQ_ALL, "after a write of zero")
+        await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL, strb=0)
+        expect(await status(), regmap.IRQ_ALL, "after a write with no strobe")
+        left = regmap.IRQ_ALL
+        for bit in (2, 0, 3, 1):
+            await regs.write(regmap.IRQ_ENABLE, 1 << bit)
+            await regs.write(regmap.IRQ_STATUS, 1 << bit)
+            left &= ~(1 << bit)
+            expect(await status(), left, f"after a write of {1 << bit:#x}")
+            if await env.irq_level():
+                problems.append(f"irq high after bit {bit} was cleared with only that bit enabled")
+            await regs.write(regmap.IRQ_ENABLE, regmap.IRQ_ALL)
+            if await env.irq_level() != bool(left):
+                problems.append(f"irq {env.irq.level} with IRQ_STATUS {left:#x} and every bit enabled")
+
+        # Clears around a completion's write response. The response comes a fixed delay after the
+        # completion's data, so the clear can be placed on any cycle near it.
+        probe = await regs.write(regmap.IRQ_ENABLE, 0)
+        delay = max(probe.addr_done, probe.data_done) - probe.issued
+        outcomes = []
+        for offset in range(-3, 6):
+            for command, mask in ((nop(), regmap.IRQ_COMPLETION),
+                                  (flush(cfg.flows), regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR)):
+                before = len(env.ring.history)
+                env.submit([command])
+                expected = env.ring.history[before]
+                await bench.wait_until(lambda: expected.written >= 0, 2000, "completion write")
+                due = expected.written + self.response_delay
+                clear = regs.post(RegAccess(True, regmap.IRQ_STATUS, mask, start=due + offset - delay))
+                await clear.done.wait()
+                await bench.wait_until(lambda: env.responses.cycles(AXI_ID_CPL, expected.written), 400,
+                                       "completion write response")
+                await bench.wait(4)
+                got = await status() & mask
+                event = env.responses.cycles(AXI_ID_CPL, expected.written)[0]
+                distance = event - max(clear.addr_done, clear.data_done)
+                outcomes.append((distance, mask, got))
+                if distance >= 0 and got != mask:
+                    problems.append(f"a completion response {distance} cycles after the clear of {mask:#x} "
+                                    f"was lost, IRQ_STATUS bits read {got:#x}")
+                if distance <= -3 and got:
+                    problems.append(f"IRQ_STATUS bits {got:#x} still set by a completion response {-distance} "
+                                    f"cycles before their clear")
+                await env.wait_commands()
+                await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL)
+        kept = sorted({distance for distance, mask, got in outcomes if got == mask})
+        self.logger.info("measured: completion responses at these cycles from the clear leave the bit set: %s",
+                         kept)
+        for mask in (regmap.IRQ_COMPLETION, regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR):
+            if not any(distance == 0 and bits == mask for distance, bits, _ in outcomes):
+                problems.append(f"no completion response fell in the cycle of a clear of {mask:#x}")
+
+        await env.drain()
+        bench.check(not problems, f"{len(problems)} interrupt problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class CounterTest(RegsTest):
+    """Lane, command and ECC counters against the results, completions and error events of a small
+    workload with a double error planted, and the lane counters between the two ends of the lane while
+    keys run."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        cfg = env.cfg
+        problems = []
+        await env.setup(inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        await env.load([tree.rewrite(6, inject=[10, 200])])
+        env.submit([flush(cfg.flows), nop(), flush(cfg.flows + 5), nop()])
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.6, miss_ratio=0.2)
+
+        # while keys run, the count lies between the results given and the keys taken
+        previous = [0, 0]
+        for _ in range(8):
+            await bench.wait(120)
+            for lane in (0, 1):
+                given = env.monitors[lane].count
+                value = await regs.read(regmap.lane_counter(lane, "keys"))
+                taken = env.sources[lane].stats.accepted
+                if not given <= value <= taken or value < previous[lane]:
+                    problems.append(f"lane {lane}: LANE_KEYS reads {value} with {given} results given, {taken} keys "
+                                    f"taken and {previous[lane]} read before")
+                previous[lane] = value
+
+        await env.drain()
+        await bench.wait(2 * cfg.token_fifo_depth + 64)
+        env.check_answers()
+        got = await env.read_all()
+        history = env.ring.history
+        expected = {
+            regmap.CMD_COUNT: len(history),
+            regmap.CMD_ERRORS: sum(1 for command in history if command.status != 0),
+            regmap.ECC_CORRECTED: 0,
+            regmap.ECC_UNCORRECTED: sum(env.elog.lookups.values()),
+        }
+        for lane, board in enumerate(env.scoreboards):
+            expected[regmap.lane_counter(lane, "keys")] = board.results
+            expected[regmap.lane_counter(lane, "hits")] = board.answers.get(1, 0)
+            expected[regmap.lane_counter(lane, "misses")] = board.answers.get(0, 0)
+            expected[regmap.lane_counter(lane, "errors")] = board.answers.get(2, 0)
+            expected[regmap.lane_counter(lane, "tokens")] = env.ring.expected_tokens()
+            bench.check(all(board.answers.get(status, 0) for status in (0, 1, 2)),
+                        f"lane {lane} answers {board.answers} lack a miss, hit or error")
+        compare(problems, got, expected, "after the workload")
+        self.logger.info("measured: counters %s", {regmap.BY_OFFSET[offset].name: got[offset] for offset in expected})
+
+        entries, dropped = await env.read_log()
+        problems += env.elog.check_entries(entries, dropped)
+        env.elog.reset()
+
+        # a correction in each lane
+        await env.load([tree.rewrite(6), node_write(cfg.spare, 2, 1, EMPTY_NODE, inject=[40])])
+        uncorrected = await regs.read(regmap.ECC_UNCORRECTED)
+        await env.set_scrub(3)
+        await poll(env, regmap.ECC_CORRECTED, lambda value: value >= 2, 12_000, "correction in both lanes")
+        await env.set_scrub(0)
+        await bench.wait(300)
+        counts = await env.ecc_counts()
+        if counts != (2, uncorrected):
+            problems.append(f"ECC_CORRECTED and ECC_UNCORRECTED read {counts} after one correction per lane, "
+                            f"expected {(2, uncorrected)}")
+        await env.check_final_stamp()
+        bench.check(not problems, f"{len(problems)} counter problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class ElogWindowTest(RegsTest):
+    """The error log read through its window: entries in arrival order with location, repeats and time,
+    ELOG_POP removing the oldest and ignored on an empty log, and a full log counting dropped events."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        problems = []
+        await env.setup(inject=True)
+
+        # one correctable row at walk index 0 and one uncorrectable row at index 3
+        single = (1, 1, 0, 0)
+        double = (2, elogmap.LEVEL_LEAF, 1, 3)
+        start = bench.cycle
+        await env.load([node_write(1, 1, 0, EMPTY_NODE, inject=[5]), slot_write(2, 3, 1, inject=[7, 300])])
+        await env.set_scrub(2)
+        await poll(env, regmap.ECC_UNCORRECTED, lambda value: value >= 6, 20_000, "three scrub passes")
+        await env.set_scrub(0)
+        await bench.wait(400)
+        corrected, uncorrected = await env.ecc_counts()
+        if corrected != 2:
+            problems.append(f"ECC_CORRECTED reads {corrected}, one correction per lane was due")
+
+        status = await regs.read(regmap.ELOG_STATUS)
+        if status != 4:
+            problems.append(f"ELOG_STATUS reads {status:#x}, expected 4 entries and no drop")
+        irq = await regs.read(regmap.IRQ_STATUS)
+        if not irq & regmap.IRQ_ECC:
+            problems.append(f"IRQ_STATUS reads {irq:#x} without the ECC event bit")
+
+        entries = []
+        for index in range(status & 0x1F):
+            location = Location.unpack(await regs.read(regmap.ELOG_LOC))
+            count = await regs.read(regmap.ELOG_COUNT)
+            time = await regs.read(regmap.ELOG_TIME)
+            pop = await regs.write(regmap.ELOG_POP, 0)
+            entries.append((location, count, time, pop.done_cycle))
+            left = await regs.read(regmap.ELOG_STATUS)
+            if left & 0x1F != (status & 0x1F) - index - 1:
+                problems.append(f"ELOG_STATUS reads {left:#x} after {index + 1} pops of {status & 0x1F} entries")
+        for name, offset in (("ELOG_LOC", regmap.ELOG_LOC), ("ELOG_POP", regmap.ELOG_POP)):
+            value = await regs.read(offset)
+            if value:
+                problems.append(f"{name} reads {value:#x} with the log empty")
+        await regs.write(regmap.ELOG_POP, 0xFFFFFFFF)
+        value = await regs.read(regmap.ELOG_STATUS)
+        if value:
+            problems.append(f"ELOG_STATUS reads {value:#x} after a pop of the empty log")
+
+        def place(location):
+            return (location.tree, location.level, location.slot, location.row)
+
+        expected = {Location(elogmap.SOURCE_SCRUB, int(row == double), lane, *row) for lane in (0, 1)
+                    for row in (single, double)}
+        seen = {location for location, _, _, _ in entries}
+        if seen != expected:
+            problems.append("log entries at " + ", ".join(map(str, sorted(seen - expected, key=str)))
+                            + " not planted, none at " + ", ".join(map(str, sorted(expected - seen, key=str))))
+        low, high = env.stamp_of(start), env.stamp_of(bench.cycle)
+        for lane in (0, 1):
+            order = [(place(location), count, time) for location, count, time, _ in entries if location.lane == lane]
+            if [row for row, _, _ in order] != [single, double]:
+                problems.append(f"lane {lane}: entries for rows {[row for row, _, _ in order]}, the walk reaches "
+                                f"{single} first")
+                continue
+            (_, single_count, single_time), (_, double_count, double_time) = order
+            if single_count != 0:
+                problems.append(f"lane {lane}: the corrected row repeats {single_count} times")
+            if double_count < 1:
+                problems.append(f"lane {lane}: the uncorrectable row repeats {double_count} times over three passes")
+            if not low <= single_time <= double_time <= high:
+                problems.append(f"lane {lane}: ELOG_TIME {single_time} and {double_time}, expected rising within "
+                                f"{low} to {high}")
+        logged = sum(count + 1 for location, count, _, _ in entries if location.uncorrectable)
+        if uncorrected != logged:
+            problems.append(f"ECC_UNCORRECTED reads {uncorrected}, the log holds {logged} uncorrectable events")
+
+        # 20 uncorrectable rows in two lanes overflow the log of 16
+        rows = list(range(10, 19))
+        await env.load([slot_write(2, row, 0, inject=[11, 12]) for row in rows])
+        planted = {Location(elogmap.SOURCE_SCRUB, 1, lane, 2, elogmap.LEVEL_LEAF, slot, row)
+                   for lane in (0, 1) for slot, row in [(1, 3)] + [(0, row) for row in rows]}
+        await env.set_scrub(1)
+        await poll(env, regmap.ECC_UNCORRECTED, lambda value: value >= uncorrected + 40, 30_000, "two scrub passes")
+        await env.set_scrub(0)
+        await bench.wait(400)
+        total = await regs.read(regmap.ECC_UNCORRECTED) - uncorrected
+        status = await regs.read(regmap.ELOG_STATUS)
+        held, dropped = status & 0x1F, status >> 16
+        if held != elogmap.LOG_ENTRIES or not dropped:
+            problems.append(f"ELOG_STATUS reads {status:#x} after {total} events at {len(planted)} locations, "
+                            f"expected a full log with drops")
+        logged = 0
+        seen = set()
+        for _ in range(held):
+            location = Location.unpack(await regs.read(regmap.ELOG_LOC))
+            logged += await regs.read(regmap.ELOG_COUNT) + 1
+            seen.add(location)
+            await regs.write(regmap.ELOG_POP, 1)
+        if len(seen) != held or not seen <= planted:
+            problems.append(f"{len(seen)} distinct locations in {held} entries, "
+                            f"{len(seen - planted)} of them not planted")
+        if logged + dropped != total:
+            problems.append(f"{logged} events in the entries and {dropped} dropped, ECC_UNCORRECTED rose by {total}")
+
+        await env.drain()
+        bench.check(not problems, f"{len(problems)} error log problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class RingRulesTest(RegsTest):
+    """Doorbells out of range ring nothing, ring base and size writes are ignored while enabled, while a
+    command is held or a sweep pass runs, and a size must hold the ring's indices."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        ring = env.ring
+        problems = []
+        await env.setup()
+
+        async def expect(offset, value, what):
+            got = await regs.read(offset)
+            if got != value:
+                problems.append(f"{what}: {regmap.BY_OFFSET[offset].name} reads {got:#x}, expected {value:#x}")
+
+        # CMD_TAIL out of range
+        ring.hold_doorbell = True
+        env.submit([nop(), nop(), nop()])
+        await bench.wait(4)
+        fetches = len(env.mem.ar_cycles)
+        for data in (ring.cmd_size, 0xFFFF, 0x10003):
+            await regs.write(regmap.CMD_TAIL, data)
+            await expect(regmap.CMD_TAIL, 0, f"doorbell {data:#x}")
+        await bench.wait(200)
+        if len(env.mem.ar_cycles) != fetches or ring.written:
+            problems.append(f"{len(env.mem.ar_cycles) - fetches} fetches and {ring.written} completions after "
+                            f"ignored doorbells")
+        await expect(regmap.CMD_HEAD, 0, "after ignored doorbells")
+        ring.mark_doorbell()
+        await regs.write(regmap.CMD_TAIL, ring.tail)
+        ring.hold_doorbell = False
+        await env.wait_commands()
+
+        # CPL_HEAD out of range while the completion ring is full
+        await bench.wait_until(lambda: ring.head_access is None, 200, "the host's last CPL_HEAD write")
+        ring.hold_cpl_head = True
+        head = await regs.read(regmap.CPL_HEAD)
+        ring.cpl_head_reg = head
+        env.submit([nop() for _ in range(ring.cpl_size + 8)])
+        await bench.wait_until(lambda: (ring.cpl_write_index + 1) % ring.cpl_size == head, 20_000,
+                               "a full completion ring")
+        await bench.wait(200)
+        written = ring.written
+        for data in (ring.cpl_size, 0x1FFFF, (head + 8) | 0x10000):
+            await regs.write(regmap.CPL_HEAD, data)
+            await expect(regmap.CPL_HEAD, head, f"doorbell {data:#x}")
+        await bench.wait(200)
+        if ring.written != written:
+            problems.append(f"{ring.written - written} completions written into a full ring after ignored doorbells")
+        ring.cpl_head_reg = (head + 8) % ring.cpl_size
+        await regs.write(regmap.CPL_HEAD, ring.cpl_head_reg)
+        await expect(regmap.CPL_HEAD, ring.cpl_head_reg, "doorbell within the ring")
+        if await bench.wait_until(lambda: ring.written >= written + 8, 2000, "", fail=False) is None:
+            tail = await regs.read(regmap.CPL_TAIL)
+            problems.append(f"{ring.written - written} completions written in 2000 cycles after CPL_HEAD moved "
+                            f"from {head} to {ring.cpl_head_reg}, CPL_TAIL reads {tail}, "
+                            f"{len(ring.expected)} completions outstanding")
+            bench.fail("; ".join(problems))
+        ring.hold_cpl_head = False
+        await env.wait_commands()
+
+        # base and size while a fence waits for a stalled output
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        stall = ReadyPattern(env.seed)
+        stall.stall(bench.cycle + 20, 1500)
+        env.monitors[1].pattern = stall
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+        await bench.wait(120)
+        env.submit([fence()])
+        await env.wait_status(regmap.STATUS_CMD_IDLE, 0, 400, "cmd_idle clear behind a fence")
+        await regs.write(regmap.CTRL, 0)
+        setup = [offset for offsets in regmap.RING_SETUP.values() for offset in offsets]
+        before = await env.read_all([regmap.BY_OFFSET[offset] for offset in setup])
+        for offset in setup:
+            changed = before[offset] + 1 if offset in regmap.WRITE_RANGES else before[offset] ^ 0x5000
+            await regs.write(offset, changed)
+            await expect(offset, before[offset], "write while a fence is held")
+        status = await regs.read(regmap.STATUS)
+        if status & regmap.STATUS_CMD_IDLE:
+            problems.append("STATUS.cmd_idle set while the fence was held, so the ignored writes proved nothing")
+        env.stop_keys()
+        await env.wait_commands(limit=4000)
+        await env.wait_status(regmap.STATUS_CMD_IDLE, regmap.STATUS_CMD_IDLE, 400, "cmd_idle after the fence")
+        for offset in (regmap.CMD_SIZE, regmap.CPL_SIZE, regmap.EXP_SIZE):
+            await regs.write(offset, before[offset] + 1)
+            await expect(offset, before[offset] + 1, "write once idle and disabled")
+            await regs.write(offset, before[offset])
+
+        # export ring while enabled and while a pass runs
+        await regs.write(regmap.CTRL, regmap.CTRL_ENABLE)
+        await regs.write(regmap.EXP_SIZE, 8)
+        await expect(regmap.EXP_SIZE, 7, "write while enabled")
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        await regs.write(regmap.CTRL, 0)
+        await regs.write(regmap.EXP_SIZE, 8)
+        await expect(regmap.EXP_SIZE, 7, "write while a sweep pass runs")
+        start = bench.cycle
+        while await regs.read(regmap.EXP_SIZE) != 8:
+            if bench.cycle - start > 12_000:
+                problems.append("EXP_SIZE write never taken once the sweep pass had ended")
+                break
+            await bench.wait(100)
+            await regs.write(regmap.EXP_SIZE, 8)
+        self.logger.info("measured: EXP_SIZE taken %d cycles after enable was cleared in a pass", bench.cycle - start)
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+
+        # a size that cannot hold the consumer index
+        await regs.write(regmap.EXP_HEAD, 200)
+        await expect(regmap.EXP_HEAD, 200, "doorbell within a ring of 256")
+        await regs.write(regmap.EXP_SIZE, 7)
+        await expect(regmap.EXP_SIZE, 8, "size below the consumer index")
+        await regs.write(regmap.EXP_HEAD, 0)
+        await regs.write(regmap.EXP_SIZE, 7)
+        await expect(regmap.EXP_SIZE, 7, "size once the consumer index is back at 0")
+
+        await regs.write(regmap.CTRL, regmap.CTRL_ENABLE)
+        done = await env.run_commands([nop(), nop()])
+        bench.check([command.status for command in done] == [0, 0], "commands after re-enable")
+        await env.drain()
+        await env.check_final_stamp()
+        bench.check(not problems, f"{len(problems)} ring register problems: " + "; ".join(problems[:10]))
+
+
+# values written before a reset, all different from the reset values
+BEFORE_RESET = {
+    regmap.TOKEN_SHARE: 5,
+    regmap.MAINT_SHARE: 6,
+    regmap.IRQ_ENABLE: 0xF,
+    regmap.SCRUB_PERIOD: 0x99,
+    regmap.SWEEP_PERIOD: 300,
+    regmap.TS_PRESCALE: 3,
+}
+
+
+async def start_traffic(env, tree, stall_lane=None):
+    await env.setup(inject=True, exp_log2=env.export.log2)
+    await env.install(tree, FLOWS)
+    await env.load([tree.rewrite(6, inject=[10, 200])])
+    env.keys([tree.rule(flow) for flow in FLOWS], rate=0.7, miss_ratio=0.1)
+    for offset, value in BEFORE_RESET.items():
+        await env.regs.write(offset, value)
+    env.submit([flush(env.cfg.flows)] + [tree.rewrite(flow) for flow in FLOWS for _ in range(8)] + [fence()])
+    if stall_lane is not None:
+        stall = ReadyPattern(env.seed)
+        stall.stall(env.bench.cycle + 10, 300)
+        env.monitors[stall_lane].pattern = stall
+    await env.bench.wait(150)
+    for board in env.scoreboards:
+        env.bench.check(board.outstanding > 0, f"lane {board.lane} had no key in flight at the reset")
+    env.bench.check(env.ring.outstanding or env.ring.expected, "every command had completed before the reset")
+
+
+@pyuvm.test()
+class FirstCycleAccessTest(RegsTest):
+    """A register read and a write presented together after a reset in mid-traffic: in the cycle rst_n
+    rises, in the first cycle after the internal reset is released, and held through the reset."""
+
+    budget = 80_000
+    first_answer = 16
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        problems = []
+        tree = PortTree(0, base_row=4)
+        cases = ((1, 0, False), (12, 2, False), (6, -3, True))
+        for index, (cycles, offset, held) in enumerate(cases):
+            await start_traffic(env, tree, stall_lane=index % 2)
+            env.analysis.write(("reset", "traffic"))
+            _, release, released = bench.schedule_reset(cycles)
+            await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
+            regs.drive_in_reset = held
+            value = 0x1234_0000 | index
+            read = regs.post(RegAccess(False, regmap.TOKEN_SHARE, start=release + offset))
+            write = regs.post(RegAccess(True, regmap.SCRUB_PERIOD, value, start=release + offset))
+            await released.wait()
+            await read.done.wait()
+            await write.done.wait()
+            regs.drive_in_reset = False
+            env.analysis.write(("reset", "first_cycle_reg"))
+            where = f"reset of {cycles} cycles, accesses from cycle {offset:+d} of the release"
+
+            for access in (read, write):
+                accepted = max(access.addr_done, access.data_done)
+                if access.issued != release + offset:
+                    problems.append(f"{where}: access presented in cycle {access.issued - release:+d}")
+                if access.resp != 0 or accepted < release + 2:
+                    problems.append(f"{where}: {'write' if access.write else 'read'} accepted in cycle "
+                                    f"{accepted - release:+d} with response {access.resp}")
+                if access.done_cycle - release > self.first_answer:
+                    problems.append(f"{where}: {'write' if access.write else 'read'} answered in cycle "
+                                    f"{access.done_cycle - release:+d}")
+            if read.data != 8:
+                problems.append(f"{where}: TOKEN_SHARE reads {read.data} in the first cycles, the reset value is 8")
+
+            # keys run on through the reset, so the lane counters are left out
+            await env.wait_init()
+            got = await env.read_all()
+            expected = {offset: reset for offset, reset in regmap.idle_values(env.cfg).items()
+                        if not regmap.BY_OFFSET[offset].name.startswith("LANE_")}
+            expected[regmap.SCRUB_PERIOD] = value
+            compare(problems, got, expected, f"{where}, after initialization")
+            if env.irq.level:
+                problems.append(f"{where}: irq high after the reset")
+            await regs.write(regmap.SCRUB_PERIOD, 0)
+
+        await env.setup()
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+        await bench.wait(300)
+        await env.drain()
+        await env.check_final_stamp()
+        self.logger.info("measured: AXI4-Lite ready first high at these cycles after rst_n rose: %s",
+                         {name: age for (release, name), age in env.release_watch.first_high.items()
+                          if name.startswith("s_axil") and release == env.release_watch.releases[-2]})
+        bench.check(not problems, f"{len(problems)} problems with accesses after a reset: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class ResetValuesTest(RegsTest):
+    """A reset in mid-traffic with every register away from its reset value, then every register read
+    while the tables initialize and again once they are done."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        problems = []
+        ring = env.ring
+        ring.cmd_base, ring.cmd_log2 = (1 << 32) | 0x10000, 7
+        ring.cpl_base, ring.cpl_log2 = (3 << 32) | 0x40000, 9
+        env.export.base, env.export.log2 = (2 << 32) | 0x80000, 8
+        tree = PortTree(0, base_row=4)
+        await start_traffic(env, tree, stall_lane=1)
+        await bench.wait_until(lambda: env.export.records, 20_000, "an export record")
+        await env.set_scrub(1)
+        await bench.wait(600)
+
+        # registers away from their reset values
+        before = await env.read_all()
+        resets = regmap.reset_values(env.cfg)
+        changed = {regmap.BY_OFFSET[offset].name for offset, value in before.items() if value != resets[offset]}
+        needed = {"CTRL", "TOKEN_SHARE", "MAINT_SHARE", "CMD_BASE_LO", "CMD_BASE_HI", "CMD_SIZE", "CMD_TAIL",
+                  "CMD_HEAD", "CPL_BASE_HI", "CPL_SIZE", "CPL_TAIL", "EXP_BASE_HI", "EXP_SIZE", "EXP_TAIL",
+                  "IRQ_STATUS", "IRQ_ENABLE", "SCRUB_PERIOD", "SWEEP_PERIOD", "TS_PRESCALE", "LANE_KEYS0",
+                  "LANE_KEYS1", "LANE_TOKENS0", "LANE_TOKENS1", "LANE_ERRORS0", "CMD_COUNT", "CMD_ERRORS",
+                  "ECC_UNCORRECTED", "ELOG_STATUS", "ELOG_LOC", "ELOG_TIME"}
+        bench.check(needed <= changed, f"registers still at their reset values before the reset: "
+                                       f"{sorted(needed - changed)}")
+        self.logger.info("%d registers away from their reset values before the reset", len(changed))
+
+        env.analysis.write(("reset", "traffic"))
+        _, release, released = bench.schedule_reset(12)
+        await released.wait()
+        if env.irq.level:
+            problems.append("irq high in the release cycle")
+
+        # during initialization, STATUS included
+        reads = [regs.post(RegAccess(False, register.offset, start=release)) for register in regmap.REGISTERS]
+        for access in reads:
+            await access.done.wait()
+        got = {access.addr: access.data for access in reads}
+        if bench.cycle - release >= env.cfg.init_rows // 2:
+            problems.append(f"reads during initialization took until cycle {bench.cycle - release} after the release")
+        compare(problems, got, resets, "while the tables initialize")
+
+        # keys run on through the reset, so the lane counters are left out
+        await env.wait_init()
+        idle = {offset: value for offset, value in regmap.idle_values(env.cfg).items()
+                if not regmap.BY_OFFSET[offset].name.startswith("LANE_")}
+        compare(problems, await env.read_all(), idle, "after initialization")
+
+        await env.setup()
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+        await bench.wait(300)
+        await env.drain()
+        await env.check_final_stamp()
+        bench.check(not problems, f"{len(problems)} registers wrong after a reset: " + "; ".join(problems[:12]))
