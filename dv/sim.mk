@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow
+SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow ovf_mask_fifo
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -104,6 +104,11 @@ scrub_MODULE := dv.unit.test_scrub
 scrub_TOPLEVEL := ery_scrub_lane_tb
 scrub_PARAMS := SIZE=1
 scrub_SOURCES := dv/unit/ery_scrub_lane_tb.sv
+
+ovf_mask_fifo_MODULE := dv.unit.test_ovf_mask_fifo
+ovf_mask_fifo_TOPLEVEL := ery_ovf_mask_fifo_tb
+ovf_mask_fifo_PARAMS := SIZE=1
+ovf_mask_fifo_SOURCES := dv/unit/ery_ovf_mask_fifo_tb.sv
 
 overflow_MODULE := dv.unit.test_overflow
 overflow_TOPLEVEL := ery_overflow_tb

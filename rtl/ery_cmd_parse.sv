@@ -732,14 +732,9 @@ module ery_cmd_parse #(
   end
 
   // map, fence, read and flush tokens carry their field as it is, with no check bits
-  always_comb begin
-    unique case (1'b1)
-      s2_q.node_write: s2_codeword = CW_W'(node_codeword);
-      s2_q.slot_write: s2_codeword = CW_W'(rule_codeword);
-      s2_q.pair:       s2_codeword = {ovf_check, s2_q.payload};
-      default:         s2_codeword = CW_W'(s2_q.payload);
-    endcase
-  end
+  assign s2_codeword = s2_q.node_write ? CW_W'(node_codeword)
+      : s2_q.slot_write ? CW_W'(rule_codeword)
+      : s2_q.pair ? {ovf_check, s2_q.payload} : CW_W'(s2_q.payload);
 
   always_ff @(posedge clk) begin
     if (s3_load) begin
