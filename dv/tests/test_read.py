@@ -111,6 +111,7 @@ class ReadEveryTableTest(ReadTest):
         rules = list(placed)
         for round_index in range(12):
             commands = []
+            rewritten = []
             for _ in range(2):
                 index = rng.randrange(len(rules))
                 old = rules[index]
@@ -120,12 +121,16 @@ class ReadEveryTableTest(ReadTest):
                 rules[index] = moved
                 if old in hot:
                     hot[hot.index(old)] = moved
-                commands += builder.rewrite(old, moved).commands
+                update = builder.rewrite(old, moved)
+                commands += update.commands
+                rewritten.append(update.location)
             if round_index % 3 == 1:
                 commands.append(map_write(spare_live if round_index % 2 else cfg.reset_live_mask))
             if round_index % 4 == 3:
                 commands.append(flush(rng.choice(hot).flow))
             env.submit(commands)
+            for tree, row, slot in rewritten:
+                buffers.command(tree, READ_LEVEL_LEAF, row, slot, rng.randrange(2))
             for lane in (0, 1):
                 for tree, level, row, slot in every_kind(cfg, builder, rng, hot):
                     buffers.command(tree, level, row, slot, lane, odd=rng.random() < 0.5)
