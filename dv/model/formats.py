@@ -225,8 +225,21 @@ class OverflowEntry:
     def pack(self):
         return (self.valid << 688) | (self.flow << 672) | (self.value << 336) | self.mask
 
+    @staticmethod
+    def unpack(data):
+        key_mask = (1 << KEY_WIDTH) - 1
+        return OverflowEntry((data >> 688) & 1, (data >> 672) & 0xFFFF, (data >> 336) & key_mask, data & key_mask)
+
+    @staticmethod
+    def of_fields(flow, value, mask, valid=1):
+        """Entry from a value and a mask given as Key tuples."""
+        return OverflowEntry(valid, flow, pack_key(value), pack_key(mask))
+
     def matches(self, key):
-        return bool(self.valid) and (pack_key(key) ^ self.value) & self.mask == 0
+        return self.hits(pack_key(key))
+
+    def hits(self, packed):
+        return bool(self.valid) and (packed ^ self.value) & self.mask == 0
 
 
 class Status(IntEnum):

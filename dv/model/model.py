@@ -25,6 +25,10 @@ class Expect:
     overflow: tuple
     ecc_trees: tuple
     agree: bool
+    # overflow entries that fail the lookup check (BadEntry), and the overflow hits once every
+    # correctable entry is corrected
+    overflow_rows: tuple = ()
+    overflow_fixed: tuple = ()
 
     def verdict(self):
         return (self.status, self.cause, self.flow)
@@ -70,9 +74,12 @@ class Model:
     """
 
     def __init__(self, cfg=REDUCED, build=BUILD_NOW, inject_en=False, cpl_size_log2=8,
-                 root_checked=True, oracle="linear", strict=False):
+                 root_checked=True, oracle="linear", strict=False, ovf_check="secded"):
         if oracle not in ("linear", "walk"):
             raise ValueError("oracle is 'linear' or 'walk'")
+        if ovf_check not in ("secded", "parity"):
+            raise ValueError("ovf_check is 'secded' or 'parity'")
+        self.ovf_check = ovf_check
         self.cfg = cfg
         self.build = build
         self.inject_en = inject_en
@@ -235,24 +242,25 @@ class Model:
             linear.extend(set(int(f) for f in flows[row]) for row in hit)
 
         live = [tree for tree in range(self.cfg.trees) if state.is_live(tree)]
-        overflow_ecc = bool(state.overflow_bad())
+        view = state.overflow_view(self.ovf_check)
+        stored = [entry for entry in view.stored if entry.valid]
+        corrected = [entry for entry in view.corrected if entry.valid] if view.failing else stored
+        overflow_ecc = bool(view.failing)
         answers = []
         for key, key_linear, key_dim in zip(keys, linear, dims):
-            packed = None
-            overflow = set()
-            for entry in state.overflow:
-                if entry.valid:
-                    packed = pack_key(key) if packed is None else packed
-                    if (packed ^ entry.value) & entry.mask == 0:
-                        overflow.add(entry.flow)
+            packed = pack_key(key) if stored or corrected else 0
+            overflow = set(entry.flow for entry in stored if entry.hits(packed))
+            fixed = overflow if corrected is stored else set(entry.flow for entry in corrected if entry.hits(packed))
             walks = [walk_tree(state, tree, key_dim, self.root_checked) for tree in live]
-            walked = set(flow for walk in walks for flow in walk.flows) | overflow
+            tree_walked = set(flow for walk in walks for flow in walk.flows)
+            walked = tree_walked | overflow
             ecc_trees = tuple(walk.tree for walk in walks if walk.ecc)
             agree = walked == key_linear | overflow and not any(walk.illegal for walk in walks)
             flows = key_linear | overflow if self.oracle == "linear" else walked
             status, cause, flow = classify(flows, bool(ecc_trees), overflow_ecc)
             answer = Expect(int(status), int(cause), flow, stamp, tuple(sorted(key_linear)),
-                            tuple(sorted(walked - overflow)), tuple(sorted(overflow)), ecc_trees, agree)
+                            tuple(sorted(tree_walked)), tuple(sorted(overflow)), ecc_trees, agree,
+                            view.failing, tuple(sorted(fixed)))
             if self.strict and not agree:
                 raise ModelError(f"tree walk disagrees with linear search for {key}: {answer}")
             answers.append(answer)

@@ -12,7 +12,9 @@ from .formats import (
     OverflowEntry,
     SlotData,
 )
-from .secded import NODE_CODE, OVF_CODE, RULE_CODE
+from .secded import NODE_CODE, OVF_CODE, RULE_CODE, EccState
+
+OVF_DATA_MASK = (1 << OVF_CODE.k) - 1
 
 
 @dataclass(frozen=True)
@@ -33,6 +35,22 @@ class Token:
     live_mask: Optional[int] = None
     flow: Optional[int] = None
     address: Optional[int] = None
+
+
+@dataclass(frozen=True)
+class BadEntry:
+    """An overflow entry that fails the lookup check."""
+
+    entry: int
+    codeword: int
+    correctable: bool
+
+
+@dataclass(frozen=True)
+class OverflowView:
+    stored: tuple
+    corrected: tuple
+    failing: tuple
 
 
 def token_of(command, second=None):
@@ -84,6 +102,7 @@ class TableState:
         self.bad_nodes = set()
         self.version = 0
         self._force_cache = None
+        self._overflow_cache = None
 
     def slot_index(self, tree, row, slot):
         return (tree * self.cfg.leaf_rows + row) * self.cfg.leaf_slots + slot
@@ -106,7 +125,31 @@ class TableState:
         return old
 
     def overflow_bad(self):
-        return [index for index, cw in enumerate(self.overflow_codewords) if not OVF_CODE.is_clean(cw)]
+        return [bad.entry for bad in self.overflow_view().failing]
+
+    # The lookup compares the entries as stored. With check="parity" only an odd number of flipped bits
+    # is seen, which is how a table that checks overall parity on lookup behaves until a scrub marks the
+    # entry.
+    def overflow_view(self, check="secded"):
+        key = (self.version, check)
+        if self._overflow_cache is not None and self._overflow_cache[0] == key:
+            return self._overflow_cache[1]
+        stored, corrected, failing = [], [], []
+        for index, codeword in enumerate(self.overflow_codewords):
+            decoded = OVF_CODE.decode(codeword)
+            entry = OverflowEntry.unpack(codeword & OVF_DATA_MASK)
+            single = decoded.state == EccState.SINGLE
+            stored.append(entry)
+            corrected.append(OverflowEntry.unpack(decoded.data) if single else entry)
+            if check == "parity":
+                seen = codeword.bit_count() & 1
+            else:
+                seen = decoded.state != EccState.CLEAN
+            if seen:
+                failing.append(BadEntry(index, codeword, single))
+        view = OverflowView(tuple(stored), tuple(corrected), tuple(failing))
+        self._overflow_cache = (key, view)
+        return view
 
     def is_live(self, tree):
         return bool(self.live_mask >> tree & 1)

@@ -1,19 +1,30 @@
 from dv.model import Model
+from dv.model.validate import BUILD_NOW
 
 
 class HostModel:
-    def __init__(self, cfg, inject_en=False, cpl_size_log2=8):
+    def __init__(self, cfg, inject_en=False, cpl_size_log2=8, build=BUILD_NOW, ovf_check="secded"):
         self.cfg = cfg
         self.inject_en = inject_en
         self.cpl_size_log2 = cpl_size_log2
+        self.build = build
+        self.ovf_check = ovf_check
         self.reset()
 
     def reset(self):
-        self.model = Model(self.cfg, inject_en=self.inject_en, cpl_size_log2=self.cpl_size_log2)
+        self.model = Model(self.cfg, build=self.build, inject_en=self.inject_en, cpl_size_log2=self.cpl_size_log2,
+                           ovf_check=self.ovf_check)
 
     def set_inject(self, enabled):
         self.inject_en = enabled
         self.model.inject_en = enabled
+
+    # only before the first command, because the model restarts
+    def set_build(self, build, ovf_check=None):
+        self.build = build
+        if ovf_check is not None:
+            self.ovf_check = ovf_check
+        self.reset()
 
     @property
     def tokens(self):

@@ -1,0 +1,823 @@
+import random
+from dataclasses import replace
+
+import pyuvm
+
+from dv.builder import Builder
+from dv.gen.keys import random_key
+from dv.gen.megaflow import Megaflow, expand, expansion_size
+from dv.gen.split import (
+    generate_split,
+    key_beside_megaflow,
+    key_in_megaflow,
+    megaflows_overlap,
+    overflow_entry,
+    rule_megaflow,
+)
+from dv.model import CmdStatus, Key, Opcode, fence, nop, ovf_write, slot_write
+from dv.model.elog import LEVEL_OVERFLOW, SOURCE_LOOKUP, SOURCE_SCRUB, BadRow, bad_rows, lookup_location
+from dv.model.formats import EMPTY_SLOT, OverflowEntry, keys_to_dims
+from dv.model.model import classify
+from dv.model.secded import OVF_CODE
+from dv.model.validate import BUILD_COMPLETE
+from dv.model.walk import walk_tree
+from dv.tb.ext_env import ExtEnv, ExtHostModel, ExtScoreboard, ExtTest, PortTree
+from dv.tests.test_protect import check_log, location, until_corrected
+from dv.tests.test_top import CLOCK_HZ, KEY_RATE, WRITE_TARGET, keep_ring_full, lane_tokens
+from dv.tests.test_update import LANES, PortKeys, PortTable, UpdateTest, saturate, stall_outputs, verdict_name
+
+OK = CmdStatus.OK
+ABORTED = CmdStatus.BATCH_ABORTED
+OVERFLOW_PORT = 0x5000
+FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
+
+
+def chained(commands):
+    """One batch: the chain flag on every command but the last, and never on the OVF_MASK half of a pair."""
+    heads = [index for index, command in enumerate(commands) if command.opcode != Opcode.OVF_MASK]
+    for index in heads[:-1]:
+        commands[index].chain = 1
+    return commands
+
+
+def fresh(counter, cfg):
+    return counter % (cfg.flows - 1) + 1
+
+
+# One overflow entry per exact source port, each with a random destination-port mask. Every write
+# carries a flow index and a mask not used before at that entry, so that a write that is lost, applied
+# twice or paired with another write's mask changes the answer of some key on its port.
+class OverflowPorts:
+    def __init__(self, cfg, rng, first_flow=600):
+        self.cfg = cfg
+        self.rng = rng
+        self.flow = first_flow
+        self.held = {}
+
+    def port(self, index):
+        return OVERFLOW_PORT + index
+
+    def megaflow(self, index):
+        self.flow = fresh(self.flow, self.cfg)
+        dst_mask = self.rng.getrandbits(16) | 1 << self.rng.randrange(16)
+        value = Key(src_port=self.port(index), dst_port=self.rng.getrandbits(16) & dst_mask)
+        return Megaflow(self.flow, value, Key(src_port=0xFFFF, dst_port=dst_mask), ())
+
+    def write(self, index, draft=False, inject=None, valid=1):
+        megaflow = self.megaflow(index)
+        if not draft:
+            if valid:
+                self.held[index] = megaflow
+            else:
+                self.held.pop(index, None)
+        return ovf_write(index, overflow_entry(megaflow, valid), inject=inject)
+
+    def fill(self):
+        return [command for index in range(self.cfg.ovf_entries) for command in self.write(index)]
+
+    # the entry as held, written again, for planting errors
+    def rewrite(self, index, inject=None):
+        return ovf_write(index, overflow_entry(self.held[index]), inject=inject)
+
+    def codeword(self, index, positions):
+        return OVF_CODE.inject(OVF_CODE.encode(overflow_entry(self.held[index]).pack()), positions)
+
+
+# Keys on the overflow ports, inside an entry or on its port with any destination, on the tree ports
+# of a PortTable, and random keys.
+class PortEntryKeys:
+    def __init__(self, ports, table=None, tree_rules=(), miss_ratio=0.1):
+        self.ports = ports
+        self.tree_keys = PortKeys(table, miss_ratio=0.0) if table is not None else None
+        self.tree_rules = list(tree_rules)
+        self.miss_ratio = miss_ratio
+
+    def __call__(self, rng):
+        draw = rng.random()
+        if draw < self.miss_ratio:
+            return random_key(rng), 64
+        if draw < 0.35 and self.tree_keys is not None:
+            return self.tree_keys(rng)
+        if draw < 0.35 and self.tree_rules:
+            rule = rng.choice(self.tree_rules)
+            return Key(rng.getrandbits(32), src_port=rule.value.src_port), 64
+        index = rng.randrange(self.ports.cfg.ovf_entries)
+        megaflow = self.ports.held.get(index)
+        if megaflow is not None and rng.random() < 0.6:
+            return key_in_megaflow(megaflow, rng), 64
+        return Key(rng.getrandbits(32), src_port=self.ports.port(index), dst_port=rng.getrandbits(16)), 64
+
+
+class MegaflowKeys:
+    def __init__(self, megaflows, focus=(), focus_ratio=0.0):
+        self.megaflows = list(megaflows)
+        self.focus = list(focus)
+        self.focus_ratio = focus_ratio
+
+    def __call__(self, rng):
+        draw = rng.random()
+        if self.focus and draw < self.focus_ratio:
+            return key_in_megaflow(rng.choice(self.focus), rng), 64
+        draw = rng.random()
+        if self.megaflows and draw < 0.6:
+            return key_in_megaflow(rng.choice(self.megaflows), rng), 64
+        if self.megaflows and draw < 0.9:
+            return key_beside_megaflow(rng.choice(self.megaflows), rng), 64
+        return random_key(rng), 64
+
+
+class OverflowTest(UpdateTest):
+    async def begin(self, env, cmd_log2=6):
+        env.host.set_build(BUILD_COMPLETE)
+        env.ring.cmd_log2 = cmd_log2
+        await env.ring.configure()
+
+    async def keys_caught_up(self, env):
+        for board in env.scoreboards:
+            await env.bench.wait_until(lambda: board.last_stamp == env.host.tokens, 3000,
+                                       f"lane {board.lane} keys behind the last token")
+
+    def keep_results(self, env):
+        for board in env.scoreboards:
+            board.check_answers()
+            board.kept = []
+
+    # no key of either lane may carry a stamp between two tokens of one batch
+    def check_batches(self, env, inside, boundaries):
+        for board in env.scoreboards:
+            board.check_answers()
+            stamps = {res.stamp for _, res in board.kept}
+            board.kept = None
+            within = sorted(stamps & inside)
+            seen = len(stamps & boundaries)
+            self.logger.info("lane %d: keys at %d of %d batch boundaries", board.lane, seen, len(boundaries))
+            env.bench.check(not within, f"lane {board.lane} answered keys at stamps {within[:8]} inside a batch")
+            env.bench.check(seen >= len(boundaries) // 2,
+                            f"lane {board.lane} answered keys at only {seen} of {len(boundaries)} batch boundaries")
+
+    async def measure_lead(self, env, limit):
+        bench = env.bench
+        start = bench.cycle
+        lead = 0
+        while not env.ring.idle:
+            ahead = await env.read_counter(0, "tokens")
+            behind = await env.read_counter(1, "tokens")
+            lead = max(lead, ahead - behind)
+            bench.check(bench.cycle - start < limit, f"the commands did not complete within {limit} cycles")
+        return lead
+
+
+@pyuvm.test()
+class OverflowBackToBackTest(OverflowTest):
+    """Overflow writes back to back, two to one entry and two in one batch, while lane 0 is stalled at
+    its output and runs ahead of lane 1, which is offered a key in every cycle."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await self.begin(env)
+        table = PortTable(env.cfg, per_tree=4)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(table.roots() + table.fill() + ports.fill())
+        saturate(env, PortEntryKeys(ports, table))
+        await self.keys_caught_up(env)
+        self.keep_results(env)
+
+        boundaries = {env.host.tokens}
+        inside = set()
+        stall_outputs(env, (0,), bench.cycle + 2, 700)
+        for _ in range(12):
+            first, second, third, fourth = rng.sample(range(env.cfg.ovf_entries), 4)
+            groups = [
+                ports.write(first),
+                ports.write(first),
+                chained(ports.write(second) + ports.write(third)),
+                chained(ports.write(fourth) + ports.write(fourth)),
+                ports.write(second),
+            ]
+            for commands in groups:
+                before = env.host.tokens
+                env.submit(commands)
+                inside.update(range(before + 1, env.host.tokens))
+                boundaries.add(env.host.tokens)
+        lead = await self.measure_lead(env, 8000)
+        self.logger.info("measured: lane 0 ran up to %d tokens ahead of lane 1", lead)
+        bench.check(lead >= env.cfg.max_batch, f"lane 0 ran at most {lead} tokens ahead of lane 1 while stalled")
+        await self.keys_caught_up(env)
+        self.check_batches(env, inside, boundaries)
+        await self.finish(env)
+
+
+@pyuvm.test()
+class OverflowLargestBatchTest(OverflowTest):
+    """Batches of the largest size made only of overflow writes, back to back under keys in every cycle of
+    both lanes with lane 0 stalled, and batches one token longer, which are refused whole."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await self.begin(env)
+        table = PortTable(env.cfg, per_tree=4)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(table.roots() + table.fill() + ports.fill())
+        saturate(env, PortEntryKeys(ports, table))
+        await self.keys_caught_up(env)
+        self.keep_results(env)
+        largest = env.cfg.max_batch
+
+        # drafts carry fresh flows too, so a refused write that lands anyway changes answers
+        def writes(count, draft=False):
+            order = rng.sample(range(env.cfg.ovf_entries), env.cfg.ovf_entries)
+            return [command for step in range(count)
+                    for command in ports.write(order[step % len(order)], draft=draft)]
+
+        too_long = [ABORTED] * largest + [CmdStatus.BATCH_TOO_LONG]
+        cases = [
+            (chained(writes(largest)), [OK] * largest),
+            (chained(writes(largest)), [OK] * largest),
+            (chained(writes(largest - 1) + [fence()]), [OK] * largest),
+            (chained(writes(largest + 1, draft=True)), too_long),
+            (chained(writes(largest)), [OK] * largest),
+            (chained(writes(largest, draft=True) + [fence()]), too_long),
+            ([nop()], [OK]),
+            (chained(writes(largest)), [OK] * largest),
+        ]
+        good = sum(1 for _, statuses in cases if statuses[-1] == OK and len(statuses) == largest)
+
+        window = bench.cycle
+        tokens = env.host.tokens
+        boundaries = {tokens}
+        inside = set()
+        planned = []
+        first = len(env.ring.history)
+        stall_outputs(env, (0,), bench.cycle + 2, 500)
+        for commands, statuses in cases:
+            before = env.host.tokens
+            env.submit(commands)
+            inside.update(range(before + 1, env.host.tokens))
+            boundaries.add(env.host.tokens)
+            planned += [int(status) for status in statuses]
+        lead = await self.measure_lead(env, 8000)
+        statuses = [c.status for c in env.ring.history[first:]]
+        bench.check(statuses == planned, f"model statuses {statuses}, the plan expects {planned}")
+        bench.check(env.host.tokens - tokens == good * largest,
+                    f"the model took {env.host.tokens - tokens} tokens, the plan has {good * largest}")
+        self.logger.info("measured: lane 0 ran up to %d tokens ahead of lane 1", lead)
+        await self.keys_caught_up(env)
+        self.check_batches(env, inside, boundaries)
+
+        # lane 1 takes a key in every cycle except the slots of each batch
+        accepted = [cycle for cycle in env.sources[1].accept_cycles if cycle >= window]
+        gaps = [later - earlier - 1 for earlier, later in zip(accepted, accepted[1:]) if later - earlier > 1]
+        bench.check(gaps == [largest] * good,
+                    f"lane 1 held tready low for runs of {gaps} cycles, expected {good} runs of {largest}")
+        await self.finish(env)
+
+
+def overflow_at(slots, cfg):
+    return [index for index in range(cfg.ovf_entries) if index not in slots]
+
+
+# The directed answer for a key inside the moved megaflow: overflow entries as (megaflow, flow), and the
+# flow of its copy in the trees, if any.
+def directed_answer(key, overflow, tree_flow):
+    flows = {flow for megaflow, flow in overflow.values() if megaflow.matches(key)}
+    if tree_flow is not None:
+        flows.add(tree_flow)
+    return tuple(int(v) for v in classify(flows, False, False))
+
+
+@pyuvm.test()
+class OverflowMegaflowTest(OverflowTest):
+    """A megaflow set split between the trees and the overflow table under keys in both lanes, with
+    random moves between the two, then one megaflow moved from the overflow table into a tree and back
+    through its double hit, and conflicts of two flow indices in the overflow table and across it."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        rng = random.Random(env.seed)
+        await self.begin(env)
+
+        mix = ("fw", "acl", "ipc")[env.seed % 3]
+        split = generate_split(mix, env.seed, target_rules=240, entries=cfg.ovf_entries, max_flows=cfg.flows)
+        builder = Builder(cfg)
+        result = builder.build(split.tree_rules)
+        placed = {entry[0] for entry in result.placed}
+        trees = [megaflow for megaflow in split.trees if all(rule in placed for rule in megaflow.entries)]
+        slots = dict(enumerate(split.overflow))
+        self.logger.info("%s set %d: %d megaflows in the overflow table, %d in the trees (%d rules), %d left out",
+                         mix, env.seed, len(slots), len(trees), len(placed), len(split.trees) - len(trees))
+        commands = list(result.commands)
+        for index, megaflow in slots.items():
+            commands += ovf_write(index, overflow_entry(megaflow))
+        await env.load(commands)
+        keys = MegaflowKeys(split.megaflows)
+        saturate(env, keys)
+
+        # random moves: overflow to tree (insert, then delete the entry), tree to overflow (entry, then
+        # delete the rules), a new flow index for an entry, an entry moved to another index
+        flow = cfg.flows // 2
+        tally = {"to tree": 0, "to overflow": 0, "reflow": 0, "relocate": 0}
+        for _ in range(40):
+            free = overflow_at(slots, cfg)
+            feasible = [kind for kind, ready in (("to tree", slots), ("to overflow", free and trees),
+                                                 ("reflow", slots), ("relocate", free and slots)) if ready]
+            rarest = min(feasible, key=lambda kind: tally[kind])
+            kind = rarest if rng.random() < 0.5 else rng.choice(feasible)
+            commands = []
+            if kind == "to tree":
+                index = rng.choice(sorted(slots))
+                megaflow = slots[index]
+                if expansion_size(megaflow.mask) > 4:
+                    continue
+                inserted = []
+                for rule in megaflow.entries:
+                    update = builder.insert(rule)
+                    if not update.ok:
+                        break
+                    inserted.append(rule)
+                    commands += update.commands
+                if len(inserted) < len(megaflow.entries):
+                    for rule in inserted:
+                        commands += builder.delete(rule).commands
+                    env.submit(commands)
+                    continue
+                commands += ovf_write(index, OverflowEntry())
+                del slots[index]
+                trees.append(megaflow)
+            elif kind == "to overflow":
+                if not free or not trees:
+                    continue
+                megaflow = trees.pop(rng.randrange(len(trees)))
+                index = rng.choice(free)
+                commands += ovf_write(index, overflow_entry(megaflow))
+                for rule in megaflow.entries:
+                    commands += builder.delete(rule).commands
+                slots[index] = megaflow
+            elif kind == "reflow":
+                if not slots:
+                    continue
+                index = rng.choice(sorted(slots))
+                old = slots[index]
+                flow = fresh(flow, cfg)
+                slots[index] = Megaflow(flow, old.value, old.mask, expand(flow, old.value, old.mask))
+                commands += ovf_write(index, overflow_entry(slots[index]))
+            else:
+                if not free or not slots:
+                    continue
+                index = rng.choice(sorted(slots))
+                target = rng.choice(free)
+                slots[target] = slots.pop(index)
+                commands += ovf_write(target, overflow_entry(slots[target]))
+                commands += ovf_write(index, OverflowEntry())
+            tally[kind] += 1
+            env.submit(commands)
+            if rng.random() < 0.15:
+                stall_outputs(env, (rng.choice(LANES),), bench.cycle + rng.randrange(20), rng.randint(1, 150))
+            await bench.wait(rng.randrange(60))
+            while env.ring.outstanding > 40:
+                await bench.wait(8)
+        await env.wait_commands(limit=20_000)
+        self.logger.info("random moves %s", tally)
+        bench.check(min(tally.values()) >= 3, f"moves {tally}: a kind came up fewer than three times")
+
+        # the directed megaflow has a holed destination-port mask, so it takes two rules in a tree and one
+        # overflow entry, and overlaps none of the set
+        while True:
+            value = Key(ctx=rng.getrandbits(32), dst_port=0x0050, proto=47)
+            mask = Key(ctx=0xFFFFFFFF, dst_port=0xFEFF, proto=0xFF)
+            moved = Megaflow(fresh(flow + 7, cfg), value, mask, expand(fresh(flow + 7, cfg), value, mask))
+            if not any(megaflows_overlap(moved, other) for other in split.megaflows):
+                break
+        other_flow = fresh(moved.flow + 1, cfg)
+        half = rule_megaflow(moved.entries[0])
+        free = overflow_at(slots, cfg)
+        while len(free) < 4:
+            index = rng.choice(sorted(slots))
+            env.submit(ovf_write(index, OverflowEntry()))
+            del slots[index]
+            free = overflow_at(slots, cfg)
+        home, conflict, back, pair = free[:4]
+        keys.focus, keys.focus_ratio = [moved, half], 0.7
+
+        def insert_all():
+            out = []
+            for rule in moved.entries:
+                update = builder.insert(rule)
+                bench.check(update.ok, f"the moved megaflow's rule {rule} found no place in the trees")
+                out += update.commands
+            return out
+
+        def delete_all():
+            return [command for rule in moved.entries for command in builder.delete(rule).commands]
+
+        steps = [
+            (lambda: ovf_write(home, overflow_entry(moved)), {home: (moved, moved.flow)}, None, None),
+            (insert_all, {home: (moved, moved.flow)}, moved.flow, (0,)),
+            (lambda: ovf_write(home, OverflowEntry()), {}, moved.flow, None),
+            (lambda: ovf_write(conflict, replace(overflow_entry(moved), flow=other_flow)),
+             {conflict: (moved, other_flow)}, moved.flow, (1,)),
+            (lambda: ovf_write(conflict, OverflowEntry()), {}, moved.flow, None),
+            (lambda: ovf_write(back, overflow_entry(moved)), {back: (moved, moved.flow)}, moved.flow, None),
+            (delete_all, {back: (moved, moved.flow)}, None, (0, 1)),
+            (lambda: ovf_write(pair, overflow_entry(half)), {back: (moved, moved.flow), pair: (half, moved.flow)},
+             None, None),
+            (lambda: ovf_write(pair, replace(overflow_entry(half), flow=other_flow)),
+             {back: (moved, moved.flow), pair: (half, other_flow)}, None, (1,)),
+            (lambda: chained(ovf_write(pair, OverflowEntry()) + ovf_write(back, OverflowEntry())), {}, None, None),
+        ]
+        await env.wait_commands()
+        await bench.wait(2 * env.latency)
+        self.keep_results(env)
+        spans = []
+        state = ({}, None)
+        for make, overflow, tree_flow, stalled in steps:
+            if stalled:
+                stall_outputs(env, stalled, bench.cycle + 2, 100)
+            before = env.host.tokens
+            await env.load(make())
+            spans.append((before, env.host.tokens, state, (overflow, tree_flow)))
+            state = (overflow, tree_flow)
+            await bench.wait(200)
+        await bench.wait(2 * env.latency)
+
+        # between the first and last token of a step a key may see the state before or after it
+        for board in env.scoreboards:
+            board.check_answers()
+            checked = 0
+            seen = set()
+            for record, res in board.kept:
+                if not moved.matches(record.key):
+                    continue
+                span = next((span for span in spans if span[0] < res.stamp <= span[1]), None)
+                if span is None:
+                    continue
+                before, after, old, new = span
+                want = {directed_answer(record.key, *new)}
+                if res.stamp < after:
+                    want.add(directed_answer(record.key, *old))
+                bench.check(res.verdict() in want,
+                            f"lane {board.lane} key tag {record.tag:#06x} in the moved megaflow at stamp "
+                            f"{res.stamp} gave {verdict_name(res.verdict())}, expected "
+                            f"{' or '.join(verdict_name(answer) for answer in sorted(want))}")
+                checked += 1
+                if res.stamp == after:
+                    seen.add(after)
+            board.kept = None
+            unseen = [span[1] for span in spans if span[1] not in seen]
+            self.logger.info("lane %d: %d keys of the moved megaflow checked", board.lane, checked)
+            bench.check(not unseen, f"lane {board.lane} answered no key of the moved megaflow at stamps {unseen}")
+        await self.finish(env)
+
+
+@pyuvm.test()
+class OverflowWriteRateTest(OverflowTest):
+    """Keys at 297.6 Mpps on both lanes and a full command ring of overflow writes behind 256 cycles of
+    host latency."""
+
+    budget = 60_000
+    window = 10_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        env.mem.read_latency = 256
+        await self.begin(env, cmd_log2=8)
+        table = PortTable(env.cfg, per_tree=4)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(table.roots() + table.fill() + ports.fill())
+        keys = PortEntryKeys(ports, table)
+        for source in env.sources:
+            source.make_key = keys
+            source.rate = KEY_RATE
+
+        class Writes:
+            def next(self):
+                return ports.write(rng.randrange(env.cfg.ovf_entries))
+
+        writes = Writes()
+        await keep_ring_full(env, writes, 250, 1500)
+        start = bench.cycle
+        tokens_start = await lane_tokens(env)
+        await keep_ring_full(env, writes, 250, self.window)
+        tokens_end = await lane_tokens(env)
+        end = bench.cycle
+
+        for source, before, after in zip(env.sources, tokens_start, tokens_end):
+            rate = (after - before) / (end - start)
+            self.logger.info("measured: lane %d %.4f overflow writes per cycle, %.1f M writes/s at 575 MHz, "
+                             "one every %.2f cycles, %d keys accepted, %d dropped", source.lane, rate,
+                             rate * CLOCK_HZ / 1e6, 1 / rate if rate else float("inf"),
+                             source.accepted_between(start, end), source.stats.drop_count)
+            bench.check(source.stats.drop_count == 0,
+                        f"lane {source.lane}: {source.stats.drop_count} keys dropped by a full source queue")
+            bench.check(rate >= WRITE_TARGET,
+                        f"lane {source.lane}: {rate * CLOCK_HZ / 1e6:.1f} M overflow writes/s, "
+                        f"target 100 M/s (one every 5.75 cycles)")
+        await env.wait_commands(limit=20_000)
+        await self.finish(env)
+
+
+def overflow_row(bad):
+    return BadRow(0, LEVEL_OVERFLOW, 0, bad.entry, bad.codeword, bad.correctable)
+
+
+def place_of(index):
+    return (0, LEVEL_OVERFLOW, 0, index)
+
+
+# As the protection tests judge tree rows, with the failing overflow entries among the rows: a key may
+# get the error or, once its lane has corrected every correctable row, the answer without it.
+class OverflowHostModel(ExtHostModel):
+    def judge(self, keys, stamps, lane):
+        model = self.model
+        out = [None] * len(keys)
+        order = sorted(range(len(keys)), key=lambda i: stamps[i])
+        start = 0
+        while start < len(order):
+            stamp = stamps[order[start]]
+            end = start
+            while end < len(order) and stamps[order[end]] == stamp:
+                end += 1
+            group = order[start:end]
+            expects = model.expect_many([keys[i] for i in group], [stamp] * len(group), lane)
+            state = model.state_at(stamp, lane)
+            dims = keys_to_dims([keys[i] for i in group])
+            for index, expect, key_dims in zip(group, expects, dims):
+                rows = []
+                for tree in expect.ecc_trees:
+                    rows.extend(bad_rows(state, walk_tree(state, tree, key_dims, model.root_checked)))
+                rows += [overflow_row(bad) for bad in expect.overflow_rows]
+                now = expect.verdict()
+                fixed = now
+                if rows and all(row.correctable for row in rows):
+                    flows = set(expect.linear) | set(expect.overflow_fixed)
+                    fixed = tuple(int(v) for v in classify(flows, False, False))
+                out[index] = (now, fixed, rows)
+            start = end
+        return out
+
+    def failing_entries(self, stamp, lane):
+        return [overflow_row(bad) for bad in self.model.state_at(stamp, lane).overflow_view(self.ovf_check).failing]
+
+
+# A cause-3 result is one lookup event at the lowest entry still failing in the lane.
+class OverflowScoreboard(ExtScoreboard):
+    def check_answers(self):
+        pending = list(self.unchecked)
+        super().check_answers()
+        for _, res in pending:
+            if res.status == 2 and res.cause == 3:
+                rows = self.ext.host.failing_entries(res.stamp, self.lane)
+                open_rows = [row for row in rows if (row.place(), row.codeword) not in self.corrected] or rows
+                if not open_rows:
+                    self.fail(f"cause 3 at stamp {res.stamp} with every overflow entry clean")
+                self.ext.elog.lookup(lookup_location(self.lane, open_rows[0]))
+
+
+class OverflowEnv(ExtEnv):
+    def build_phase(self):
+        super().build_phase()
+        self.host = OverflowHostModel(self.cfg, build=BUILD_COMPLETE)
+        self.ring.host_model = self.host
+        for board in self.scoreboards:
+            board.__class__ = OverflowScoreboard
+            board.oracle = self.host
+
+    def offer(self, make_key, rate):
+        for source in self.sources:
+            source.make_key = make_key
+            source.saturate = rate >= 1.0
+            source.rate = rate
+
+
+class OverflowEccTest(ExtTest):
+    budget = 80_000
+
+    def build_phase(self):
+        self.env = OverflowEnv("env", self)
+
+    async def install(self, env, rng):
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(ports.fill())
+        keys = PortEntryKeys(ports, tree_rules=[tree.rule(flow) for flow in FLOWS])
+        return tree, ports, keys
+
+    async def wait_corrected(self, env, before, count, limit):
+        start = env.bench.cycle
+        while (await env.ecc_counts())[0] < before + count:
+            if env.bench.cycle - start > limit:
+                env.bench.fail(f"ECC_CORRECTED did not reach {before + count} within {limit} cycles")
+            await env.bench.wait(100)
+
+
+# (entry, codeword bit, written valid): mask, value, flow and valid bits, a check bit and the overall
+# parity bit
+SINGLE_CASES = ((3, 5, 1), (7, 400, 1), (12, 675, 1), (0, 688, 1), (15, 692, 1), (9, 699, 1), (10, 100, 0))
+
+
+@pyuvm.test()
+class OverflowSingleErrorTest(OverflowEccTest):
+    """Single-bit errors planted in overflow entries make every key of a lane an error with cause 3 until
+    the lookup's hint has the scrubber correct the entry, a walk scrub corrects an entry that no key met,
+    and one scrub corrects an overflow entry and a tree row at the same index."""
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(inject=True)
+        _, ports, keys = await self.install(env, rng)
+        env.offer(keys, 0.5)
+        bound = 4 * 8 * (8 + 1) + 2 * env.cfg.max_batch + 2 * env.latency + 8
+
+        # lookups meet the error and hint the scrubber, whose walk is stopped
+        for index, position, valid in SINGLE_CASES:
+            if not valid:
+                await env.load(ports.write(index, valid=0))
+                codeword = OVF_CODE.inject(0, [position])
+                command = ovf_write(index, OverflowEntry(), inject=[position])
+            else:
+                codeword = ports.codeword(index, [position])
+                command = ports.rewrite(index, inject=[position])
+            key = (place_of(index), codeword)
+            corrected, uncorrected = await env.ecc_counts()
+            errors = [board.causes.get(3, 0) for board in env.scoreboards]
+            start = bench.cycle
+            await env.load(command)
+            took = await until_corrected(env, key, 6000)
+            await bench.wait(2 * env.latency)
+            env.check_answers()
+            seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+            recovery = [board.last_error[key] - board.first_error[key] - env.latency
+                        if key in board.first_error else None for board in env.scoreboards]
+            self.logger.info("measured: entry %d bit %d, %s cause-3 results by lane, corrected in both lanes "
+                             "%d cycles after the write, last error key %s cycles after the first error result, "
+                             "bound %d", index, position, seen, took, recovery, bound)
+            bench.check(all(seen), f"entry {index} bit {position}: cause-3 results by lane {seen}")
+            bench.check(all(cycles is not None and cycles <= bound for cycles in recovery),
+                        f"entry {index} bit {position}: keys met the error {recovery} cycles after the first "
+                        f"error result, bound {bound}")
+
+            counts = await env.ecc_counts()
+            bench.check(counts == (corrected + 2, uncorrected),
+                        f"entry {index} bit {position}: ECC_CORRECTED and ECC_UNCORRECTED read {counts}, "
+                        f"expected {(corrected + 2, uncorrected)}")
+            env.stop_keys()
+            await env.drain()
+            entries, dropped = await env.read_log()
+            scrub = [location(SOURCE_SCRUB, 0, lane, place_of(index)) for lane in LANES]
+            check_log(env, entries, dropped, expect_scrub=scrub, since=start)
+            env.elog.reset()
+            env.offer(keys, 0.5)
+
+        # the walk finds an error that no key has met
+        env.stop_keys()
+        await env.drain()
+        index = 6
+        corrected, uncorrected = await env.ecc_counts()
+        start = bench.cycle
+        await env.load(ports.rewrite(index, inject=[333]))
+        await env.set_scrub(4)
+        await self.wait_corrected(env, corrected, 2, 8000)
+        await env.set_scrub(0)
+        await bench.wait(200)
+        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        env.offer(keys, 0.5)
+        await bench.wait(500)
+        env.stop_keys()
+        await env.drain()
+        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+        bench.check(not any(seen), f"cause-3 results by lane {seen} after the walk corrected entry {index}")
+        entries, dropped = await env.read_log()
+        check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place_of(index))
+                                                       for lane in LANES], since=start)
+        counts = await env.ecc_counts()
+        bench.check(counts == (corrected + 2, uncorrected), f"ECC counts {counts} after the walk scrub")
+        env.elog.reset()
+
+        # an overflow entry and a spare-tree leaf row at one index, both with a single error; one scrub
+        # finds both, so neither location is logged twice
+        index = 2
+        spare = env.cfg.spare
+        leaf_place = (spare, 12, 3, index)
+        corrected, uncorrected = await env.ecc_counts()
+        start = bench.cycle
+        await env.load(ports.rewrite(index, inject=[512]) + [slot_write(spare, index, 3, EMPTY_SLOT, inject=[11])])
+        await env.set_scrub(4)
+        await self.wait_corrected(env, corrected, 4, 8000)
+        await bench.wait(1000)
+        await env.set_scrub(0)
+        await bench.wait(200)
+        counts = await env.ecc_counts()
+        bench.check(counts == (corrected + 4, uncorrected),
+                    f"ECC counts {counts}, expected {(corrected + 4, uncorrected)} for two rows in two lanes")
+        entries, dropped = await env.read_log()
+        expected = [location(SOURCE_SCRUB, 0, lane, place) for lane in LANES for place in (place_of(index), leaf_place)]
+        check_log(env, entries, dropped, expect_scrub=expected, since=start)
+        twice = [f"{entry.location} x{entry.count + 1}" for entry in entries if entry.location in expected and entry.count]
+        bench.check(not twice, f"rows found by more than one scrub: {twice}")
+        env.elog.reset()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class OverflowDoubleErrorTest(OverflowEccTest):
+    """A double-bit error planted in an overflow entry makes every key of both lanes an error with cause
+    3, is logged by lookups and scrubs, is never corrected and is cleared by a rewrite of the entry. Two
+    equal injection positions write the entry clean, and an invalid entry with a double error fails
+    keys too."""
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(inject=True)
+        _, ports, keys = await self.install(env, rng)
+        env.offer(keys, 0.5)
+        index = 4
+        place = place_of(index)
+
+        # equal positions cancel
+        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        await env.load(ports.rewrite(index, inject=[200, 200]))
+        await bench.wait(400)
+        env.check_answers()
+        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+        bench.check(not any(seen), f"cause-3 results by lane {seen} after a write with two equal positions")
+
+        # the planted error, then scrub passes over it
+        start = bench.cycle
+        await env.load(ports.rewrite(index, inject=[130, 690]))
+        await bench.wait(600)
+        await env.set_scrub(2)
+        await bench.wait(3000)
+        await env.set_scrub(0)
+        env.stop_keys()
+        await env.drain()
+        await bench.wait(200)
+        env.check_answers()
+        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+        bench.check(all(seen), f"cause-3 results by lane {seen} with a double error planted")
+        corrected, uncorrected = await env.ecc_counts()
+        entries, dropped = await env.read_log()
+        scrub = [location(SOURCE_SCRUB, 1, lane, place) for lane in LANES]
+        check_log(env, entries, dropped, expect_scrub=scrub, since=start)
+        bench.check(corrected == 0, f"ECC_CORRECTED reads {corrected} with only a double error planted")
+        events = sum(entry.count + 1 for entry in entries if entry.location.uncorrectable)
+        bench.check(uncorrected == events + dropped,
+                    f"ECC_UNCORRECTED reads {uncorrected}, the log holds {events} events and dropped {dropped}")
+        passes = [entry.count + 1 for entry in entries if entry.location in scrub]
+        bench.check(all(count >= 2 for count in passes), f"scrub reads that found the entry, by lane: {passes}")
+        lookups = [entry.location for entry in entries if entry.location.source == SOURCE_LOOKUP]
+        bench.check(all(loc.uncorrectable and loc.level == LEVEL_OVERFLOW and loc.row == index for loc in lookups),
+                    f"lookup entries {[str(loc) for loc in lookups]}")
+        env.elog.reset()
+
+        # keys still fail after the scrub passes, until the host rewrites the entry
+        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        env.offer(keys, 0.5)
+        await bench.wait(300)
+        await env.load(ports.rewrite(index))
+        await env.set_scrub(2)
+        await bench.wait(1500)
+        await env.set_scrub(0)
+        env.stop_keys()
+        await env.drain()
+        await bench.wait(200)
+        env.check_answers()
+        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+        bench.check(all(seen), f"cause-3 results by lane {seen} between the scrub passes and the rewrite")
+        entries, dropped = await env.read_log()
+        stray = [str(entry.location) for entry in entries if entry.location.source == SOURCE_SCRUB]
+        bench.check(not stray and not dropped, f"scrub entries {stray} after the rewrite, {dropped} dropped")
+        check_log(env, entries, dropped)
+        counts = await env.ecc_counts()
+        bench.check(counts[0] == 0, f"ECC_CORRECTED reads {counts[0]} after the rewrite")
+        env.elog.reset()
+
+        # an entry written invalid, with two flips
+        other = 13
+        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        await env.load(ports.write(other, valid=0))
+        env.offer(keys, 0.5)
+        await env.load(ovf_write(other, OverflowEntry(), inject=[0, 1]))
+        await bench.wait(400)
+        await env.load(ovf_write(other, OverflowEntry()))
+        await bench.wait(200)
+        env.stop_keys()
+        await env.drain()
+        env.check_answers()
+        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
+        bench.check(all(seen), f"cause-3 results by lane {seen} with a double error in an invalid entry")
+        entries, dropped = await env.read_log()
+        check_log(env, entries, dropped)
+        env.elog.reset()
+        await env.check_final_stamp()
