@@ -1,10 +1,12 @@
 module ery_leaf_stage #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
     parameter int unsigned TREE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type walk_t = ery_pkg::walk_t,
     parameter type tree_res_t = ery_pkg::tree_res_t,
-    parameter type scrub_check_t = ery_pkg::scrub_check_t
+    parameter type scrub_check_t = ery_pkg::scrub_check_t,
+    parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -12,7 +14,8 @@ module ery_leaf_stage #(
     input  walk_t         walk_i,
     input  ery_pkg::key_t key_i,
     output tree_res_t     tree_res_o,
-    output scrub_check_t  scrub_check_o
+    output scrub_check_t  scrub_check_o,
+    output read_capture_t read_capture_o
 );
 
   localparam int unsigned SLOTS = CFG.leaf_slots;
@@ -57,11 +60,13 @@ module ery_leaf_stage #(
 
   ery_pkg::token_t token;
   ery_pkg::scrub_rd_t scrub;
+  ery_pkg::read_arg_t read_arg;
   logic [ROW_W-1:0] init_row;
   logic slot_write;
   logic row_init;
   logic row_read;
   logic row_scrub;
+  logic row_capture;
 
   logic [SLOTS-1:0] ram_en;
   logic [SLOTS-1:0] ram_we;
@@ -104,6 +109,13 @@ module ery_leaf_stage #(
   logic [ery_pkg::SLOT_W-1:0] scrub_fix_slot_q;
   logic [RULE_CW_W-1:0] scrub_fix_codeword_q;
 
+  logic capture_read_q;
+  logic capture_reduce_q;
+  logic capture_valid_q;
+  logic [ery_pkg::SLOT_W-1:0] capture_read_slot_q;
+  logic [ery_pkg::SLOT_W-1:0] capture_reduce_slot_q;
+  logic [RULE_CW_W-1:0] capture_codeword_q;
+
   logic any_err;
   logic any_hit;
   logic conflict;
@@ -114,19 +126,23 @@ module ery_leaf_stage #(
   assign token = ery_pkg::slot_token(slot_i);
   assign init_row = ery_pkg::slot_init_row(slot_i);
   assign scrub = ery_pkg::slot_scrub_rd(slot_i);
+  assign read_arg = ery_pkg::token_read_arg(token);
   assign slot_write = ery_pkg::slot_writes(
       slot_i
   ) && (token.op == ery_pkg::TOK_SLOT_WR) && (token.tree == ery_pkg::TREE_W'(TREE));
   assign row_init = (slot_i.kind == ery_pkg::SLOT_INIT) && (init_row < ROW_W'(DEPTH));
   assign row_read = walk_i.at_leaf;
   assign row_scrub = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD) && (scrub.row < ROW_W'(DEPTH));
+  assign row_capture = (slot_i.kind == ery_pkg::SLOT_TOKEN) && (token.op == ery_pkg::TOK_READ) &&
+      (read_arg.lane == 1'(LANE)) && (token.tree == ery_pkg::TREE_W'(TREE)) &&
+      (token.level == LEAF_LEVEL);
 
   // rule-slot reads
   // writes and reads share the first cycle, as in the node stages
   always_comb begin
     if (row_init) begin
       ram_addr = ADDR_W'(init_row);
-    end else if (slot_write) begin
+    end else if (slot_write || row_capture) begin
       ram_addr = ADDR_W'(token.row);
     end else if (row_scrub) begin
       ram_addr = ADDR_W'(scrub.row);
@@ -140,7 +156,8 @@ module ery_leaf_stage #(
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_ram
     // idle during reset, as in the node stages
     assign ram_we[s] = rst_n && (row_init || (slot_write && token.slot == ery_pkg::SLOT_W'(s)));
-    assign ram_en[s] = rst_n && (row_read || row_scrub || ram_we[s]);
+    assign ram_en[s] = rst_n && (row_read || row_scrub || ram_we[s] ||
+        (row_capture && token.slot == ery_pkg::SLOT_W'(s)));
 
     ery_ram_sp #(
         .WIDTH(RULE_CW_W),
@@ -272,10 +289,11 @@ module ery_leaf_stage #(
   end
 
   // a scrub read keeps every slot's codeword until its check is known, because the one to correct
-  // cannot be chosen in the read cycle without lengthening the worst path of the stage
+  // cannot be chosen in the read cycle without lengthening the worst path of the stage. A read token
+  // parks its slot's codeword in the same register for the same reason, and is selected a cycle later.
   always_ff @(posedge clk) begin
-    if (scrub_read_q) begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (scrub_read_q || (capture_read_q && capture_read_slot_q == ery_pkg::SLOT_W'(s))) begin
         scrub_codeword_q[s] <= ram_rdata[s];
       end
     end
@@ -346,6 +364,7 @@ module ery_leaf_stage #(
     end
 
     tree_res_next = '0;
+    tree_res_next.read_here = walk_reduce_q.read_here;
     if (any_err) begin
       tree_res_next.ecc_err = 1'b1;
       if (walk_reduce_q.ecc_err) begin
@@ -404,6 +423,35 @@ module ery_leaf_stage #(
     end
   end
 
+  // read capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_read_q   <= 1'b0;
+      capture_reduce_q <= 1'b0;
+      capture_valid_q  <= 1'b0;
+    end else begin
+      capture_read_q   <= row_capture;
+      capture_reduce_q <= capture_read_q;
+      capture_valid_q  <= capture_reduce_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_capture) begin
+      capture_read_slot_q <= token.slot;
+    end
+    if (capture_read_q) begin
+      capture_reduce_slot_q <= capture_read_slot_q;
+    end
+    if (capture_reduce_q) begin
+      capture_codeword_q <= scrub_codeword_q[capture_reduce_slot_q];
+    end
+  end
+
+  // the lane ORs the captures of all trees, so an idle one drives zero
+  assign read_capture_o.valid = capture_valid_q;
+  assign read_capture_o.codeword = capture_valid_q ? capture_codeword_q : '0;
+
   always_comb begin
     scrub_check_o = '0;
     scrub_check_o.valid = scrub_valid_q;
@@ -421,7 +469,7 @@ module ery_leaf_stage #(
     scrub.level,
     scrub.slot,
     scrub.codeword,
-    token.level,
+    read_arg.flow,
     token.cpl_tag,
     token.last,
     token.batch_len,
@@ -432,7 +480,17 @@ module ery_leaf_stage #(
 `ifndef SYNTHESIS
   bubble_never_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|(ram_en & ~ram_we)) |-> walk_i.at_leaf || row_scrub);
+      (|(ram_en & ~ram_we)) |-> walk_i.at_leaf || row_scrub || row_capture);
+
+  never_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) row_capture |-> ram_we == '0);
+
+  capture_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) row_capture |-> token.row < ROW_W'(DEPTH));
+
+  capture_beside_nothing_else :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_capture |-> !row_scrub && !row_read && !row_init);
 
   scrub_never_beside_key :
   assert property (@(posedge clk) disable iff (!rst_n) !(row_scrub && walk_i.at_leaf));

@@ -11,12 +11,15 @@ module ery_merge #(
     input  logic                                             rst_n,
     input  slot_t                                            slot_i,
     input  tree_res_t             [           CFG.trees-1:0] tree_res_i,
+    input  tree_res_t                                        ovf_res_i,
     output logic                                             m_res_tvalid,
     input  logic                                             m_res_tready,
     output result_t                                          m_res_tdata,
     output logic                                             res_credit_return,
     output logic                                             release_valid,
     output ery_pkg::token_exit_t                             release_o,
+    output logic                                             read_exit_valid,
+    output ery_pkg::token_exit_t                             read_exit_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
     output ery_pkg::lane_events_t                            events_o,
     output stats_op_t                                        stats_op_o,
@@ -50,6 +53,10 @@ module ery_merge #(
   logic                                      map_write;
   logic                                      barrier;
   logic                                      is_flush;
+  logic                                      is_read;
+  logic                                      read_here;
+  logic                                      counter_read;
+  ery_pkg::read_arg_t                        read_arg;
   logic                                      unused_fields;
   logic                  [  MAX_TREES_C-1:0] live_mask_q;
 
@@ -57,25 +64,33 @@ module ery_merge #(
   logic                  [        TREES-1:0] tree_hit;
   logic                  [        TREES-1:0] tree_conflict;
   logic                  [        TREES-1:0] tree_ecc;
+  logic                  [        TREES-1:0] tree_read_here;
 
   logic                                      gather_key_q;
   logic                                      gather_token_q;
   logic                  [        TAG_W-1:0] gather_tag_q;
   logic                  [      STAMP_W-1:0] gather_stamp_q;
   logic                  [        TREES-1:0] gather_hit_q;
-  logic                  [       FLOW_W-1:0] gather_flow_q       [TREES];
+  logic                  [       FLOW_W-1:0] gather_flow_q         [TREES];
+  logic                                      gather_ovf_hit_q;
+  logic                  [       FLOW_W-1:0] gather_ovf_flow_q;
   logic                                      gather_conflict_q;
   logic                                      gather_ecc_q;
+  logic                                      gather_ovf_ecc_q;
   logic                                      gather_flush_q;
+  logic                                      gather_counter_read_q;
   logic                  [        LEN_W-1:0] gather_length_q;
-  logic                  [       FLOW_W-1:0] gather_flush_flow_q;
+  logic                  [       FLOW_W-1:0] gather_token_flow_q;
+  logic                  [    CPL_TAG_W-1:0] gather_cpl_tag_q;
   logic                  [       TREE_W-1:0] first_error_tree;
   tree_res_t                                 first_error;
   elog_loc_t                                 first_error_loc;
+  elog_loc_t                                 ovf_error_loc;
   elog_loc_t                                 gather_error_loc_q;
 
   logic                  [       FLOW_W-1:0] first_flow;
   logic                  [        TREES-1:0] flow_differs;
+  logic                                      ovf_flow_differs;
   ery_pkg::res_status_e                      class_status;
   ery_pkg::res_cause_e                       class_cause;
 
@@ -87,8 +102,10 @@ module ery_merge #(
   ery_pkg::res_cause_e                       class_cause_q;
   logic                  [       FLOW_W-1:0] class_flow_q;
   logic                                      class_flush_q;
+  logic                                      class_counter_read_q;
   logic                  [        LEN_W-1:0] class_length_q;
-  logic                  [       FLOW_W-1:0] class_flush_flow_q;
+  logic                  [       FLOW_W-1:0] class_token_flow_q;
+  logic                  [    CPL_TAG_W-1:0] class_cpl_tag_q;
   stats_op_t                                 stats_op_q;
   logic                                      lookup_event_q;
   elog_loc_t                                 lookup_loc_q;
@@ -124,10 +141,19 @@ module ery_merge #(
   assign barrier = is_token && (token.op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
   assign is_flush = is_token && (token.op == ery_pkg::TOK_FLUSH);
 
+  // a read names this lane by the flag that every tree carries from its root, because a capture on
+  // the way replaces the read argument in the token's data
+  assign read_arg = ery_pkg::token_read_arg(token);
+  assign is_read = is_token && (token.op == ery_pkg::TOK_READ);
+  assign read_here = is_read && tree_res_i[0].read_here;
+  assign counter_read = read_here && (token.level == ery_pkg::READ_LEVEL_COUNTER);
+
   // token targets serve the tree stages
-  assign unused_fields = ^{first_error.hit, first_error.flow, first_error.conflict,
-                           first_error.ecc_err, key_slot.key, token.tree, token.level, token.row, token.slot,
-                           token.last, token.batch_len};
+  assign unused_fields = ^{first_error.read_here, first_error.hit, first_error.flow,
+                           first_error.conflict, first_error.ecc_err, key_slot.key, token.tree,
+                           token.row, token.slot, token.last, token.batch_len, read_arg,
+                           ovf_res_i.read_here, ovf_res_i.err_level, ovf_res_i.err_slot,
+                           tree_read_here};
 
   // live mask
   // the mask is written as the token passes the merger input, so keys behind it see the new
@@ -142,6 +168,29 @@ module ery_merge #(
 
   assign live_mask_o = live_mask_q;
 
+  // read exit
+  // a read leaves as it reaches the merger, ahead of any result still queued. A tree-map read takes
+  // the mask written by every tree-map token ahead of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_exit_valid <= 1'b0;
+    end else begin
+      read_exit_valid <= read_here;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_here) begin
+      read_exit_o.op <= ery_pkg::TOK_READ;
+      read_exit_o.cpl_tag <= token.cpl_tag;
+      if (token.level == ery_pkg::READ_LEVEL_MAP) begin
+        read_exit_o.data <= ery_pkg::RULE_CW_W'(live_mask_q);
+      end else begin
+        read_exit_o.data <= token.data;
+      end
+    end
+  end
+
   // gather
   assign live = live_mask_q[TREES-1:0];
 
@@ -149,6 +198,7 @@ module ery_merge #(
     assign tree_hit[tree] = live[tree] && tree_res_i[tree].hit;
     assign tree_conflict[tree] = live[tree] && tree_res_i[tree].conflict;
     assign tree_ecc[tree] = live[tree] && tree_res_i[tree].ecc_err;
+    assign tree_read_here[tree] = tree_res_i[tree].read_here;
   end
 
   // first failing row of the key, in the lowest live tree with an error
@@ -173,35 +223,55 @@ module ery_merge #(
     };
   end
 
+  // an overflow error is named only when no live tree has one
+  assign ovf_error_loc = '{
+          row: 16'(ovf_res_i.err_row),
+          zero: 1'b0,
+          slot: '0,
+          level: ery_pkg::ELOG_LEVEL_OVERFLOW,
+          tree: '0,
+          lane: 1'(LANE),
+          uncorrectable: ovf_res_i.err_uncorrectable,
+          source: ery_pkg::ELOG_LOOKUP
+      };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gather_key_q   <= 1'b0;
+      gather_key_q <= 1'b0;
       gather_token_q <= 1'b0;
       gather_flush_q <= 1'b0;
+      gather_counter_read_q <= 1'b0;
     end else begin
-      gather_key_q   <= is_key;
+      gather_key_q <= is_key;
       gather_token_q <= is_token;
       gather_flush_q <= is_flush;
+      gather_counter_read_q <= counter_read;
     end
   end
 
+  // a flush and a counter read both carry their flow in the low bits of the token's data
   always_ff @(posedge clk) begin
-    gather_tag_q        <= key_slot.tag;
-    gather_stamp_q      <= key_slot.stamp;
-    gather_hit_q        <= tree_hit;
-    gather_conflict_q   <= |tree_conflict;
-    gather_ecc_q        <= |tree_ecc;
-    gather_length_q     <= key_slot.length;
-    gather_flush_flow_q <= token.data[FLOW_W-1:0];
-    gather_error_loc_q  <= first_error_loc;
+    gather_tag_q <= key_slot.tag;
+    gather_stamp_q <= key_slot.stamp;
+    gather_hit_q <= tree_hit;
+    gather_ovf_hit_q <= ovf_res_i.hit;
+    gather_ovf_flow_q <= ovf_res_i.flow;
+    gather_conflict_q <= (|tree_conflict) || ovf_res_i.conflict;
+    gather_ecc_q <= |tree_ecc;
+    gather_ovf_ecc_q <= ovf_res_i.ecc_err;
+    gather_length_q <= key_slot.length;
+    gather_token_flow_q <= token.data[FLOW_W-1:0];
+    gather_cpl_tag_q <= token.cpl_tag;
+    gather_error_loc_q <= (|tree_ecc) ? first_error_loc : ovf_error_loc;
     for (int unsigned tree = 0; tree < TREES; tree++) begin
       gather_flow_q[tree] <= tree_res_i[tree].flow;
     end
   end
 
   // classify
+  // the overflow hit ranks after every tree, so it sets the flow only when no live tree hits
   always_comb begin
-    first_flow = '0;
+    first_flow = gather_ovf_hit_q ? gather_ovf_flow_q : '0;
     for (int tree = TREES - 1; tree >= 0; tree--) begin
       if (gather_hit_q[tree]) begin
         first_flow = gather_flow_q[tree];
@@ -213,14 +283,19 @@ module ery_merge #(
     assign flow_differs[tree] = gather_hit_q[tree] && (gather_flow_q[tree] != first_flow);
   end
 
+  assign ovf_flow_differs = gather_ovf_hit_q && (gather_ovf_flow_q != first_flow);
+
   always_comb begin
     if (gather_ecc_q) begin
       class_status = ery_pkg::RES_ERROR;
       class_cause  = ery_pkg::CAUSE_ECC;
-    end else if (gather_conflict_q || (|flow_differs)) begin
+    end else if (gather_ovf_ecc_q) begin
+      class_status = ery_pkg::RES_ERROR;
+      class_cause  = ery_pkg::CAUSE_OVF_ECC;
+    end else if (gather_conflict_q || (|flow_differs) || ovf_flow_differs) begin
       class_status = ery_pkg::RES_ERROR;
       class_cause  = ery_pkg::CAUSE_CONFLICT;
-    end else if (|gather_hit_q) begin
+    end else if ((|gather_hit_q) || gather_ovf_hit_q) begin
       class_status = ery_pkg::RES_HIT;
       class_cause  = ery_pkg::CAUSE_NONE;
     end else begin
@@ -231,15 +306,17 @@ module ery_merge #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_key_q    <= 1'b0;
-      class_token_q  <= 1'b0;
-      class_flush_q  <= 1'b0;
+      class_key_q <= 1'b0;
+      class_token_q <= 1'b0;
+      class_flush_q <= 1'b0;
+      class_counter_read_q <= 1'b0;
       lookup_event_q <= 1'b0;
     end else begin
-      class_key_q    <= gather_key_q;
-      class_token_q  <= gather_token_q;
-      class_flush_q  <= gather_flush_q;
-      lookup_event_q <= gather_key_q && gather_ecc_q;
+      class_key_q <= gather_key_q;
+      class_token_q <= gather_token_q;
+      class_flush_q <= gather_flush_q;
+      class_counter_read_q <= gather_counter_read_q;
+      lookup_event_q <= gather_key_q && (gather_ecc_q || gather_ovf_ecc_q);
     end
   end
 
@@ -257,7 +334,8 @@ module ery_merge #(
     class_cause_q  <= class_cause;
     class_flow_q   <= (class_status == ery_pkg::RES_HIT) ? first_flow : '0;
     class_length_q <= gather_length_q;
-    class_flush_flow_q <= gather_flush_flow_q;
+    class_token_flow_q <= gather_token_flow_q;
+    class_cpl_tag_q <= gather_cpl_tag_q;
   end
 
   // format
@@ -273,10 +351,13 @@ module ery_merge #(
       events_q.miss <= class_key_q && (class_status_q == ery_pkg::RES_MISS);
       events_q.error <= class_key_q && (class_status_q == ery_pkg::RES_ERROR);
       events_q.token <= class_token_q;
-      stats_op_q.valid <= (class_key_q && (class_status_q == ery_pkg::RES_HIT)) || class_flush_q;
+      stats_op_q.valid <= (class_key_q && (class_status_q == ery_pkg::RES_HIT)) || class_flush_q ||
+          class_counter_read_q;
       stats_op_q.flush <= class_flush_q;
-      stats_op_q.flow <= class_flush_q ? class_flush_flow_q : class_flow_q;
-      stats_op_q.length <= class_flush_q ? '0 : class_length_q;
+      stats_op_q.read <= class_counter_read_q;
+      stats_op_q.cpl_tag <= class_counter_read_q ? class_cpl_tag_q : '0;
+      stats_op_q.flow <= (class_flush_q || class_counter_read_q) ? class_token_flow_q : class_flow_q;
+      stats_op_q.length <= (class_flush_q || class_counter_read_q) ? '0 : class_length_q;
     end
   end
 
@@ -410,6 +491,22 @@ module ery_merge #(
 
   tree_results_only_for_keys :
   assert property (@(posedge clk) disable iff (!rst_n) (|tree_hit || |tree_ecc) |-> is_key);
+
+  read_flag_in_every_tree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_read_here == '0 || tree_read_here == '1);
+
+  read_flag_only_for_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_res_i[0].read_here |-> is_read);
+
+  read_flag_matches_argument :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (is_read && token.level inside {ery_pkg::READ_LEVEL_COUNTER, ery_pkg::READ_LEVEL_MAP,
+          ery_pkg::READ_LEVEL_OVERFLOW}) |-> read_here == (read_arg.lane == 1'(LANE)));
+
+  stats_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stats_op_o.read |-> stats_op_o.valid && !stats_op_o.flush);
 `endif
 
 endmodule

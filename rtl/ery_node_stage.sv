@@ -1,10 +1,12 @@
 module ery_node_stage #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
     parameter int unsigned TREE = 0,
     parameter int unsigned LEVEL = 1,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type walk_t = ery_pkg::walk_t,
-    parameter type scrub_check_t = ery_pkg::scrub_check_t
+    parameter type scrub_check_t = ery_pkg::scrub_check_t,
+    parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -12,7 +14,8 @@ module ery_node_stage #(
     input  walk_t         walk_i,
     input  ery_pkg::key_t key_i,
     output walk_t         walk_o,
-    output scrub_check_t  scrub_check_o
+    output scrub_check_t  scrub_check_o,
+    output read_capture_t read_capture_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -29,11 +32,13 @@ module ery_node_stage #(
 
   ery_pkg::token_t token;
   ery_pkg::scrub_rd_t scrub;
+  ery_pkg::read_arg_t read_arg;
   logic [ROW_W-1:0] init_row;
   logic node_write;
   logic node_init;
   logic node_read;
   logic node_scrub;
+  logic node_capture;
 
   logic ram_en;
   logic ram_we;
@@ -66,10 +71,13 @@ module ery_node_stage #(
   logic scrub_single_q;
   logic scrub_uncorrectable_q;
   logic [NODE_CW_W-1:0] scrub_codeword_q;
+  logic capture_read_q;
+  logic capture_valid_q;
 
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
   assign scrub = ery_pkg::slot_scrub_rd(slot_i);
+  assign read_arg = ery_pkg::token_read_arg(token);
   assign init_row = ery_pkg::slot_init_row(slot_i);
   assign node_write = ery_pkg::slot_writes(
       slot_i
@@ -78,6 +86,9 @@ module ery_node_stage #(
   assign node_init = (slot_i.kind == ery_pkg::SLOT_INIT) && (init_row < ROW_W'(DEPTH));
   assign node_read = walk_i.walking;
   assign node_scrub = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD) && (scrub.row < ROW_W'(DEPTH));
+  assign node_capture = (slot_i.kind == ery_pkg::SLOT_TOKEN) && (token.op == ery_pkg::TOK_READ) &&
+      (read_arg.lane == 1'(LANE)) && (token.tree == ery_pkg::TREE_W'(TREE)) &&
+      (token.level == ery_pkg::LEVEL_W'(LEVEL));
 
   // node read
   // tokens write in the stage cycle in which keys read, which keeps the port's accesses in slot
@@ -86,7 +97,7 @@ module ery_node_stage #(
   always_comb begin
     if (node_init) begin
       ram_addr = ADDR_W'(init_row);
-    end else if (node_write) begin
+    end else if (node_write || node_capture) begin
       ram_addr = ADDR_W'(token.row);
     end else if (node_scrub) begin
       ram_addr = ADDR_W'(scrub.row);
@@ -97,7 +108,7 @@ module ery_node_stage #(
 
   // the port is held idle during reset, because the walk and slot registers may still hold
   // their power-up values until the first clock edge of reset clears them
-  assign ram_en = rst_n && (node_read || node_scrub || node_write || node_init);
+  assign ram_en = rst_n && (node_read || node_scrub || node_capture || node_write || node_init);
   assign ram_we = rst_n && (node_write || node_init);
   assign ram_wdata = node_init ? '0 : token.data[NODE_CW_W-1:0];
 
@@ -197,23 +208,28 @@ module ery_node_stage #(
     end
   end
 
-  // scrub check
+  // scrub check and read capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_read_q <= 1'b0;
       scrub_valid_q <= 1'b0;
       scrub_single_q <= 1'b0;
       scrub_uncorrectable_q <= 1'b0;
+      capture_read_q <= 1'b0;
+      capture_valid_q <= 1'b0;
     end else begin
       scrub_read_q <= node_scrub;
       scrub_valid_q <= scrub_read_q;
       scrub_single_q <= scrub_read_q && err_single;
       scrub_uncorrectable_q <= scrub_read_q && err_double;
+      capture_read_q <= node_capture;
+      capture_valid_q <= capture_read_q;
     end
   end
 
+  // a read token shares the scrub's codeword register, which adds no load on the RAM output
   always_ff @(posedge clk) begin
-    if (scrub_read_q) begin
+    if (scrub_read_q || capture_read_q) begin
       scrub_codeword_q <= ram_rdata;
     end
   end
@@ -227,6 +243,10 @@ module ery_node_stage #(
     scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
   end
 
+  // the lane ORs the captures of all trees, so an idle one drives zero
+  assign read_capture_o.valid = capture_valid_q;
+  assign read_capture_o.codeword = capture_valid_q ? ery_pkg::RULE_CW_W'(scrub_codeword_q) : '0;
+
   logic unused_node;
   assign unused_node = ^{
     scrub.found,
@@ -236,6 +256,7 @@ module ery_node_stage #(
     scrub.codeword,
     token.slot,
     token.data[ery_pkg::RULE_CW_W-1:NODE_CW_W],
+    read_arg.flow,
     token.cpl_tag,
     token.last,
     token.batch_len,
@@ -246,7 +267,13 @@ module ery_node_stage #(
 `ifndef SYNTHESIS
   bubble_never_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ram_en && !ram_we) |-> walk_i.walking || node_scrub);
+      (ram_en && !ram_we) |-> walk_i.walking || node_scrub || node_capture);
+
+  never_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) node_capture |-> !ram_we);
+
+  capture_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) node_capture |-> token.row < ROW_W'(DEPTH));
 
   scrub_never_beside_key :
   assert property (@(posedge clk) disable iff (!rst_n) !(node_scrub && walk_i.walking));

@@ -419,8 +419,10 @@ package ery_pkg;
     logic [RULE_CW_W-1:0] codeword;
   } read_capture_t;
 
-  // per-tree walk state, carried beside the lane's slot
+  // per-tree walk state, carried beside the lane's slot. read_here marks a read token that names
+  // this lane, because a capture replaces the read argument in its data on the way.
   typedef struct packed {
+    logic               read_here;
     logic               walking;
     logic               at_leaf;
     logic [ROW_W-1:0]   row;
@@ -432,6 +434,7 @@ package ery_pkg;
 
   // per-tree leaf result
   typedef struct packed {
+    logic                    read_here;
     logic                    hit;
     logic [FLOW_W-1:0] flow;
     logic                    conflict;

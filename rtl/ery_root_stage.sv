@@ -1,16 +1,19 @@
 module ery_root_stage #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
+    parameter int unsigned LANE = 0,
     parameter int unsigned TREE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type walk_t = ery_pkg::walk_t,
-    parameter type scrub_check_t = ery_pkg::scrub_check_t
+    parameter type scrub_check_t = ery_pkg::scrub_check_t,
+    parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
     input  slot_t         slot_i,
     input  ery_pkg::key_t key_i,
     output walk_t         walk_o,
-    output scrub_check_t  scrub_check_o
+    output scrub_check_t  scrub_check_o,
+    output read_capture_t read_capture_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -25,9 +28,12 @@ module ery_root_stage #(
 
   ery_pkg::token_t token;
   ery_pkg::scrub_rd_t scrub;
+  ery_pkg::read_arg_t read_arg;
   logic is_key;
+  logic read_here;
   logic root_write;
   logic root_scrub;
+  logic root_capture;
 
   logic [NODE_CW_W-1:0] root_q;
   ery_pkg::node_t root;
@@ -38,6 +44,7 @@ module ery_root_stage #(
   logic err_double;
 
   logic key_q;
+  logic read_here_q;
   logic err_q;
   logic err_uncorrectable_q;
   ery_pkg::node_kind_e kind_q;
@@ -53,11 +60,16 @@ module ery_root_stage #(
   logic scrub_single_q;
   logic scrub_uncorrectable_q;
   logic [NODE_CW_W-1:0] scrub_codeword_q;
+  logic capture_valid_q;
 
   // slot decode
   assign token = ery_pkg::slot_token(slot_i);
   assign scrub = ery_pkg::slot_scrub_rd(slot_i);
+  assign read_arg = ery_pkg::token_read_arg(token);
   assign is_key = (slot_i.kind == ery_pkg::SLOT_KEY);
+  assign read_here = (slot_i.kind == ery_pkg::SLOT_TOKEN) && (token.op == ery_pkg::TOK_READ) &&
+      (read_arg.lane == 1'(LANE));
+  assign root_capture = read_here && (token.tree == ery_pkg::TREE_W'(TREE)) && (token.level == '0);
   assign root_write = ery_pkg::slot_writes(
       slot_i
   ) && (token.op == ery_pkg::TOK_NODE_WR) && (token.tree == ery_pkg::TREE_W'(TREE)) &&
@@ -92,8 +104,10 @@ module ery_root_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_q <= 1'b0;
+      read_here_q <= 1'b0;
     end else begin
       key_q <= is_key;
+      read_here_q <= read_here;
     end
   end
 
@@ -114,6 +128,7 @@ module ery_root_stage #(
 
   always_comb begin
     walk_next = '0;
+    walk_next.read_here = read_here_q;
     if (key_q) begin
       if (err_q) begin
         walk_next.ecc_err = 1'b1;
@@ -147,21 +162,23 @@ module ery_root_stage #(
     end
   end
 
-  // scrub check
+  // scrub check and read capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_valid_q <= 1'b0;
       scrub_single_q <= 1'b0;
       scrub_uncorrectable_q <= 1'b0;
+      capture_valid_q <= 1'b0;
     end else begin
       scrub_valid_q <= root_scrub;
       scrub_single_q <= root_scrub && err_single;
       scrub_uncorrectable_q <= root_scrub && err_double;
+      capture_valid_q <= root_capture;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (root_scrub) begin
+    if (root_scrub || root_capture) begin
       scrub_codeword_q <= root_q;
     end
   end
@@ -175,6 +192,10 @@ module ery_root_stage #(
     scrub_check_o.fix_codeword = ery_pkg::RULE_CW_W'(scrub_codeword_q);
   end
 
+  // the lane ORs the captures of all trees, so an idle one drives zero
+  assign read_capture_o.valid = capture_valid_q;
+  assign read_capture_o.codeword = capture_valid_q ? ery_pkg::RULE_CW_W'(scrub_codeword_q) : '0;
+
   logic unused_root;
   assign unused_root = ^{
     scrub.found,
@@ -185,6 +206,7 @@ module ery_root_stage #(
     token.row,
     token.slot,
     token.data[ery_pkg::RULE_CW_W-1:NODE_CW_W],
+    read_arg.flow,
     token.cpl_tag,
     token.last,
     token.batch_len,
@@ -196,6 +218,12 @@ module ery_root_stage #(
   only_keys_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       (walk_next.walking || walk_next.at_leaf || walk_next.ecc_err) |-> key_q);
+
+  never_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) root_capture |-> !root_write);
+
+  capture_beside_nothing_else :
+  assert property (@(posedge clk) disable iff (!rst_n) root_capture |-> !root_scrub && !is_key);
 
   walk_one_state :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -14,12 +14,18 @@ from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, parameter, read, reset, start_clock
 
 LATENCY = 4
-# a scrub read's check is reported one cycle ahead of a key's tree result
+# a scrub read's check is reported one cycle ahead of a key's tree result, and so is a read capture
 SCRUB_LATENCY = 3
+READ_LATENCY = 3
 # key_i trails slot_i and walk_i by one cycle, as the lane's key register does
 KEY_DELAY = int(os.environ.get("ERY_KEY_DELAY", "1"))
 NODE_WR = layouts.TOKEN_OPS[Opcode.NODE_WR]
 SLOT_WR = layouts.TOKEN_OPS[Opcode.SLOT_WR]
+READ = layouts.TOKEN_OPS[Opcode.READ]
+LEAF_LEVEL = 12
+# read_here rides above the fields that layouts.walk and layouts.tree_res know
+WALK_READ_HERE = 1 << sum(width for _, width in layouts.WALK)
+TREE_RES_READ_HERE = 1 << sum(width for _, width in layouts.TREE_RES)
 
 
 class LeafBench:
@@ -29,9 +35,12 @@ class LeafBench:
         self.dut = dut
         self.cfg = configuration(dut)
         self.tree = parameter(dut, "TREE", 1)
+        self.lane = parameter(dut, "LANE", 1)
         self.rows = {}
         self.pending = {}
         self.scrub_pending = {}
+        self.read_pending = {}
+        self.read_here_pending = set()
         self.scrubs = 0
         self.edge = 0
         self.checked = 0
@@ -79,6 +88,19 @@ class LeafBench:
     def scrub_write(self, tree, row, slot, data, flips=()):
         kind, word, info = self.slot_write(tree, row, slot, data, flips)
         return ("scrub_write", word, info)
+
+    def read_token(self, row, slot, tree=None, level=LEAF_LEVEL, lane=None, flow=0):
+        tree = self.tree if tree is None else tree
+        lane = self.lane if lane is None else lane
+        word = layouts.token_word(READ, tree=tree, level=level, row=row, slot=slot, data=(lane << 16) | flow,
+                                  cpl_tag=row & 0x7F)
+        return ("read", word, lane == self.lane, (tree, level) == (self.tree, LEAF_LEVEL), row, slot)
+
+    def expected_read(self, row, slot):
+        contents = self.rows.get(row)
+        if contents is None or contents[slot][1] is None:
+            raise CheckError(f"row {row} slot {slot} was read back before it was written")
+        return contents[slot][1]
 
     def expected_scrub(self, row):
         if row >= self.cfg.leaf_rows:
@@ -136,6 +158,16 @@ class LeafBench:
             if want is not None:
                 self.scrub_pending[sample_edge + SCRUB_LATENCY - 1] = (item[1], want)
             return
+        if item[0] == "read":
+            _, word, here, captures, row, slot = item
+            self.dut.slot_i.value = layouts.token_slot(word)
+            self.dut.walk_i.value = WALK_READ_HERE if here else 0
+            self.send_key(0)
+            if here:
+                self.read_here_pending.add(sample_edge + LATENCY - 1)
+            if here and captures:
+                self.read_pending[sample_edge + READ_LATENCY - 1] = (row, slot, self.expected_read(row, slot))
+            return
         if item[0] in ("token", "scrub_write"):
             make = layouts.token_slot if item[0] == "token" else layouts.scrub_write_slot
             self.dut.slot_i.value = make(item[1])
@@ -177,13 +209,33 @@ class LeafBench:
             raise CheckError(f"edge {self.edge}: scrub of row {row}: {detail}")
         self.outcomes["scrub_fix" if want["fix"] else "scrub"] += 1
 
+    def compare_read(self):
+        word = read(self.dut.read_capture_o)
+        valid, codeword = word >> layouts.RULE_CW_W, word & ((1 << layouts.RULE_CW_W) - 1)
+        entry = self.read_pending.pop(self.edge, None)
+        if entry is None:
+            if word:
+                raise CheckError(f"edge {self.edge}: read capture valid {valid} codeword {codeword:#x} with no read due")
+            return
+        row, slot, want = entry
+        if not valid or codeword != want:
+            raise CheckError(f"edge {self.edge}: read of row {row} slot {slot}: valid {valid} codeword "
+                             f"{codeword:#x}, expected {want:#x}")
+        self.outcomes["read"] += 1
+
     def compare(self):
         self.compare_scrub()
+        self.compare_read()
+        word = read(self.dut.tree_res_o)
+        here = bool(word & TREE_RES_READ_HERE)
+        if here != (self.edge in self.read_here_pending):
+            raise CheckError(f"edge {self.edge}: tree result read_here is {int(here)}")
+        self.read_here_pending.discard(self.edge)
         entry = self.pending.pop(self.edge, None)
         if entry is None:
             return
         key, row, want = entry
-        got = layouts.tree_res(read(self.dut.tree_res_o))
+        got = layouts.tree_res(word)
         wrong = {name: (got[name], value) for name, value in want.items() if got[name] != value}
         if wrong:
             detail = ", ".join(f"{name} {g} (expected {w})" for name, (g, w) in wrong.items())
@@ -200,7 +252,7 @@ class LeafBench:
         """Drive `items` one per cycle; a generator sees the rows as of the item it yields."""
         source = iter(items)
         more = True
-        while more or (drain and (self.pending or self.scrub_pending)):
+        while more or (drain and (self.pending or self.scrub_pending or self.read_pending)):
             await FallingEdge(self.dut.clk)
             item = next(source, StopIteration) if more else None
             if item is StopIteration:
@@ -403,6 +455,7 @@ async def reset_in_traffic(dut):
     await FallingEdge(dut.clk)
     await reset(dut)
     bench.pending.clear()
+    bench.read_here_pending.clear()
     bench.rows.clear()
     await bench.init_all()
     items = []
@@ -447,3 +500,44 @@ async def scrub_read_check_and_write(dut):
     dut._log.info("%d keys checked: %s", bench.checked, dict(bench.outcomes))
     if bench.outcomes["scrub_fix"] < 50 or bench.outcomes["scrub"] < 10 or bench.outcomes["ecc"] < 20:
         raise CheckError(f"too few scrub outcomes of some kind: {dict(bench.outcomes)}")
+
+
+@cocotb.test()
+async def read_tokens_capture_raw_codewords(dut):
+    """A read of this lane, tree and slot returns the raw codeword in force at its slot, errors included, and writes nothing."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(17)
+    pool = rule_pool(bench.cfg, 17)
+    items = []
+    for _ in range(300):
+        row = rng.randrange(3)
+        slot = rng.randrange(bench.cfg.leaf_slots)
+        rule = rng.choice(pool)
+        flips = rng.sample(range(RULE_CODE.width), rng.choice((0, 0, 1, 2)))
+        write = bench.slot_write(bench.tree, row, slot, SlotData.of_rule(rule), flips)
+        pattern = rng.randrange(6)
+        if pattern == 0:
+            items += [write, bench.read_token(row, slot), bench.lookup(key_in_rule(rule, rng), row)]
+        elif pattern == 1:
+            items += [bench.read_token(row, slot), write, bench.read_token(row, slot)]
+        elif pattern == 2:
+            other = rng.randrange(bench.cfg.leaf_slots)
+            items += [write, bench.read_token(row, slot), bench.read_token(row, other), bench.read_token(row, slot)]
+        elif pattern == 3:
+            items += [write, bench.scrub_read(row), bench.read_token(row, slot), bench.scrub_read(row)]
+        elif pattern == 4:
+            # reads that name another lane, tree or level must neither capture nor write
+            strangers = [bench.read_token(row, slot, lane=bench.lane ^ 1),
+                         bench.read_token(row, slot, tree=(bench.tree + 1) % bench.cfg.trees),
+                         bench.read_token(row, slot, level=rng.randrange(1, bench.cfg.levels + 1))]
+            items += [write] + rng.sample(strangers, 3) + [bench.lookup(key_in_rule(rule, rng), row),
+                                                           bench.read_token(row, slot)]
+        else:
+            items += [write, bench.lookup(key_in_rule(rule, rng), row), bench.read_token(row, slot), None,
+                      bench.read_token(bench.cfg.leaf_rows - 1, slot)]
+    await bench.run(items)
+    dut._log.info("%d keys checked: %s", bench.checked, dict(bench.outcomes))
+    if bench.outcomes["read"] < 400 or bench.outcomes["ecc"] < 20:
+        raise CheckError(f"too few reads or errors: {dict(bench.outcomes)}")
