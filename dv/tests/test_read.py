@@ -213,6 +213,43 @@ class ReadBesideBatchTest(ReadTest):
 
 
 @pyuvm.test()
+class ReadStallTest(ReadTest):
+    """Reads are no barriers: with both outputs stalled and their result buffers full, reads of every kind
+    complete before the stall ends, and counter reads already count the hits held in the buffers."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS[:2]], rate=1.0)
+        await bench.wait(200)
+
+        start = bench.cycle + 5
+        end = start + 800
+        for monitor in env.monitors:
+            monitor.pattern.stall(start, end - start)
+        await bench.wait(100)
+        held = [board.outstanding for board in env.scoreboards]
+        reads = []
+        for lane in (0, 1):
+            for place in ((0, 0, 0, 0), (0, 1, 0, 0), (0, READ_LEVEL_LEAF, 4, 0), (0, READ_LEVEL_MAP, 0, 0),
+                          (0, READ_LEVEL_OVERFLOW, 1, 0)):
+                reads.append(buffers.command(*place, lane))
+            for flow in FLOWS[:2]:
+                reads.append(buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane))
+        env.submit([tree.rewrite(FLOWS[3], 33)])
+        await bench.wait_until(lambda: all(record.done for record in reads), end - bench.cycle - 10,
+                               "completion of every read during the stall")
+        bench.check(all(count >= env.latency for count in held), f"results held in the outputs: {held}")
+        bench.check(all(record.expected.completed < end for record in reads), "a read completed after the stall")
+        await self.finish(env)
+        await env.final_drain()
+
+
+@pyuvm.test()
 class ReadErrorTest(ReadTest):
     """Rows planted with single and double errors read back unchanged with their class, and each read logs a
     read-back event, while keys run on other rows of the lanes."""
