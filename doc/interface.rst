@@ -866,7 +866,9 @@ An overflow write takes two ring entries and makes one token. The first entry (O
 number in the row field, the flow index, valid and the value. The entry after it in the ring is always
 taken as its second half and must be an OVF_MASK, which carries the mask in bytes 16 to 57 and nothing
 else, its chain and command id included. The pair gets one completion, with the first entry's command id
-and opcode 0x03. The mask is a ``key_t`` image, 1 comparing the bit.
+and opcode 0x03. The mask is a ``key_t`` image, 1 comparing the bit. The block checks the pair only once
+it has both entries, so a ``CMD_TAIL`` that stops between them leaves the pair waiting for the next
+doorbell.
 
 A failed fetch of either entry of a pair fails it. If only the OVF_MASK entry failed, the pair gets one
 completion with BUS_ERROR. If the OVF_WR entry failed, its opcode is not known, so it completes alone
@@ -876,8 +878,8 @@ with BUS_ERROR, and the OVF_MASK after it then completes with BATCH_ABORTED, com
 A tree-map write sets the live mask of both lanes to dw4 [8:0]. A fence has no fields. A flow flush names
 one flow index.
 
-A read names one row of one lane's copy and a 64-byte aligned host buffer at {dw5, dw4 [31:6], 6'b0}.
-The level field selects the table:
+A read copies one row of the named lane's tables into a 64-byte aligned host buffer at
+{dw5, dw4 [31:6], 6'b0}. The level field selects the table:
 
 .. list-table::
    :header-rows: 1
@@ -894,14 +896,39 @@ The level field selects the table:
      - rule slot
      - tree, row, slot
      - 64 bytes
+   * - 13
+     - counters of one flow, both banks
+     - row (flow index)
+     - 64 bytes
+   * - 14
+     - live mask
+     - row (zero)
+     - 64 bytes
    * - 15
      - overflow entry
      - row (entry)
      - 128 bytes, as two 64-byte bursts
 
-The slot field is ignored unless the level is 12, and the tree field is ignored when the level is 15. The
-data is the raw stored codeword, check bits and any error included, little-endian (codeword bit i is bit
-i mod 8 of byte i/8), with the bytes above the codeword zero.
+The slot field is ignored unless the level is 12, and the tree field is ignored for levels 13 to 15. A
+row is written as the raw stored codeword, check bits and any error included, with codeword bit i at bit
+i mod 8 of byte i/8. A counter read places the codeword of bank 0 at bit 0 and that of bank 1 at bit 256,
+and a tree-map read places the live mask at bits [8:0]. The last 32-bit word of the data (bytes 60 to
+63, or 124 to 127 for an overflow entry) is a status word, and every other bit is zero.
+
+.. list-table:: Read status word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [1:0]
+     - class of the row, or of bank 0 for counters: 0 clean, 1 correctable, 2 uncorrectable
+   * - [3:2]
+     - class of bank 1 for counters, otherwise zero
+   * - [31:4]
+     - zero
+
+The class follows `SECDED code`_. A tree-map read is always class 0. A row with an error is written
+as it is stored, and the read also logs a read-back event for it (see `Scrubbing and the error log`_).
 
 Batches
 ~~~~~~~
@@ -909,9 +936,13 @@ Batches
 A batch is a run of commands in which every command but the last has its chain flag set. Its tokens enter
 each lane back to back with no key between them, or not at all. The largest batch is counted in tokens,
 and an overflow write counts one. Node, rule-slot, overflow and tree-map writes may carry the chain flag.
-NOP, FENCE, READ and FLUSH may end a batch but may not carry the flag. A FENCE, READ or FLUSH that ends a
-batch is its last token and counts towards its length. A batch is committed to both token FIFOs when its
-last command passes validation, and a batch ended by a NOP is committed without a token of the NOP.
+NOP, FENCE and FLUSH may end a batch but may not carry the flag. A FENCE or FLUSH that ends a batch is
+its last token and counts towards its length. A batch is committed to both token FIFOs when its last
+command passes validation, and a batch ended by a NOP is committed without a token of the NOP.
+
+A READ is never part of a batch and is never counted in one. It may not carry the chain flag, and a READ
+that follows a command with the flag set fails with BAD_BATCH, so the open batch fails with it, even when
+that batch already holds the largest batch.
 
 If any command of a batch fails validation, the whole batch is dropped with no side effect. Its tokens
 are rolled back from both token FIFOs when the failing command is parsed. The failing command gets its
@@ -934,8 +965,8 @@ Validation and status
 
 The parser checks each command in the order of the table and reports the first rule it breaks. A
 command that fails issues no token and has no side effect. OK, BATCH_ABORTED and COUNT_ERROR are not
-checks and close the table. A READ whose data write receives an error response completes with
-BUS_ERROR and its own command id and opcode.
+checks and close the table, and code 0x10 is never returned. A READ whose data write receives an error
+response completes with BUS_ERROR and its own command id and opcode.
 
 .. list-table::
    :header-rows: 1
@@ -954,24 +985,22 @@ BUS_ERROR and its own command id and opcode.
      - BAD_OPCODE
      - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow
        write whose second entry is not an OVF_MASK
-   * - 0x10
-     - NOT_SUPPORTED
-     - an opcode or flag that the build does not implement (never in the complete block)
    * - 0x02
      - RESERVED
      - a reserved bit, or a field the opcode does not use, is nonzero (in either entry of an overflow
        write)
    * - 0x03
      - BAD_TREE
-     - tree ≥ trees, or a tree-map write with a bit set at or above ``trees``
+     - tree ≥ trees (except in a read of level 13, 14 or 15, which ignores the tree field), or a
+       tree-map write with a bit set at or above ``trees``
    * - 0x04
      - BAD_LEVEL
      - node write with level > ``levels``, rule-slot write with level ≠ 0, read with a level that is not
-       0 to ``levels``, 12 or 15
+       0 to ``levels``, 12, 13, 14 or 15
    * - 0x05
      - BAD_ROW
      - row ≥ rows of the level (root row ≠ 0), leaf row ≥ ``leaf_rows``, overflow entry ≥
-       ``ovf_entries``
+       ``ovf_entries``, or a tree-map read with row ≠ 0
    * - 0x06
      - BAD_SLOT
      - slot ≥ 8 (cannot occur with eight slots)
@@ -988,17 +1017,19 @@ BUS_ERROR and its own command id and opcode.
      - a prefix length above its field width
    * - 0x0A
      - BAD_FLOW
-     - valid set with flow ≥ ``flows``, or a flush of flow ≥ ``flows``
+     - valid set with flow ≥ ``flows``, a flush of flow ≥ ``flows``, or a counter read (level 13) whose
+       row is ≥ ``flows``
    * - 0x0B
      - BAD_INJECT
      - inject count 3, a nonzero count while ``CTRL.inject_en`` is clear, or a selected position at or
        above the codeword width
    * - 0x0C
      - BATCH_TOO_LONG
-     - the command's token would make its batch longer than the largest batch
+     - the command's token would make its batch longer than the largest batch (never a READ)
    * - 0x0E
      - BAD_BATCH
-     - NOP, FENCE, READ or FLUSH with the chain flag set
+     - NOP, FENCE, READ or FLUSH with the chain flag set, or a READ that follows a command with the
+       chain flag set
    * - 0x0F
      - BAD_LANE
      - a read of a lane the block does not have (cannot occur with two lanes)
@@ -1910,10 +1941,6 @@ The present build contains both lanes end to end, node, rule-slot and tree-map w
 flushes, batches, NOP, initialization, SECDED on every row written, the lookup-path check, scrubbing, the
 error log, the flow counters and the export sweep. It answers in place of the rest as follows.
 
-* OVF_WR and READ, and an OVF_MASK that directly follows an OVF_WR, are answered with NOT_SUPPORTED,
-  with the chain flag set or clear. NOT_SUPPORTED is checked right after BAD_OPCODE, and it fails a batch
-  as any other status does. Every ring entry is a command of its own, so an overflow write's two entries
-  give two completions, and an OVF_MASK that does not follow an OVF_WR gives BAD_OPCODE.
 * The overflow table is absent, so no key hits it and cause 3 never occurs.
 * The scrubber reads and corrects every tree table but not the overflow table, which is absent.
 * Read-back is absent, so the error log never records a read-back event (source 2) and the AXI4 master
