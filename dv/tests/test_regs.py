@@ -321,6 +321,44 @@ async def poll(env, offset, done, limit, what, step=100):
 
 
 @pyuvm.test()
+class SameCycleAccessTest(RegsTest):
+    """A read and a write of one register accepted in the same cycle: the read returns the value from
+    before the write, for each kind of writable register."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        problems = []
+        together = 0
+        cases = ((regmap.SCRUB_PERIOD, (0x11, 0x2222, 0x0)), (regmap.TS_PRESCALE, (0x7, 0x0)),
+                 (regmap.IRQ_ENABLE, (0x5, 0xA, 0x0)), (regmap.TOKEN_SHARE, (3, 200, 1, 8)),
+                 (regmap.CMD_BASE_LO, (0x5000, 0x0)), (regmap.CMD_TAIL, (7, 0)))
+        for offset, values in cases:
+            name = regmap.BY_OFFSET[offset].name
+            for value in values:
+                old = await regs.read(offset)
+                start = bench.cycle + 2
+                read = regs.post(RegAccess(False, offset, start=start))
+                write = regs.post(RegAccess(True, offset, value, start=start))
+                await read.done.wait()
+                await write.done.wait()
+                if read.addr_done != max(write.addr_done, write.data_done):
+                    continue
+                together += 1
+                if read.data != old:
+                    problems.append(f"{name}: read beside a write of {value:#x} returns {read.data:#x}, the value "
+                                    f"before the write is {old:#x}")
+                stored = value if regmap.accepts(offset, value) else old
+                after = await regs.read(offset)
+                if after != stored:
+                    problems.append(f"{name}: reads {after:#x} after the write of {value:#x}, expected {stored:#x}")
+        bench.check(together >= 10, f"only {together} reads were accepted in the cycle of their write")
+        bench.check(not problems, f"{len(problems)} problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
 class InterruptTest(RegsTest):
     """Every IRQ_STATUS bit set by its own event and cleared only by a one written to it, irq following
     IRQ_STATUS and IRQ_ENABLE, and clears placed in the cycles around a completion's write response."""
@@ -416,6 +454,9 @@ class InterruptTest(RegsTest):
                 await bench.wait_until(lambda: expected.written >= 0, 2000, "completion write")
                 due = expected.written + self.response_delay
                 clear = regs.post(RegAccess(True, regmap.IRQ_STATUS, mask, start=due + offset - delay))
+                busy = await regs.read(regmap.STATUS)
+                if busy & regmap.STATUS_CMD_IDLE and bench.cycle < due:
+                    problems.append(f"STATUS reads {busy:#x} while a completion waits for its write response")
                 await clear.done.wait()
                 await bench.wait_until(lambda: env.responses.cycles(AXI_ID_CPL, expected.written), 400,
                                        "completion write response")
@@ -427,9 +468,9 @@ class InterruptTest(RegsTest):
                 if distance >= 0 and got != mask:
                     problems.append(f"a completion response {distance} cycles after the clear of {mask:#x} "
                                     f"was lost, IRQ_STATUS bits read {got:#x}")
-                if distance <= -3 and got:
+                if distance < 0 and got:
                     problems.append(f"IRQ_STATUS bits {got:#x} still set by a completion response {-distance} "
-                                    f"cycles before their clear")
+                                    f"cycle(s) before the clear was accepted")
                 await env.wait_commands()
                 await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL)
         kept = sorted({distance for distance, mask, got in outcomes if got == mask})
@@ -539,6 +580,16 @@ class ElogWindowTest(RegsTest):
         await poll(env, regmap.ECC_UNCORRECTED, lambda value: value >= 6, 20_000, "three scrub passes")
         await env.set_scrub(0)
         await bench.wait(400)
+        irq = await regs.read(regmap.IRQ_STATUS)
+        if not irq & regmap.IRQ_ECC:
+            problems.append(f"IRQ_STATUS reads {irq:#x} without the ECC event bit")
+
+        # repeats add no entry, so they leave the ECC event bit clear
+        await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ECC)
+        await self.scrub_pass(env, 2)
+        irq = await regs.read(regmap.IRQ_STATUS)
+        if irq & regmap.IRQ_ECC:
+            problems.append(f"IRQ_STATUS reads {irq:#x} after a pass that only repeated logged events")
         corrected, uncorrected = await env.ecc_counts()
         if corrected != 2:
             problems.append(f"ECC_CORRECTED reads {corrected}, one correction per lane was due")
@@ -546,9 +597,6 @@ class ElogWindowTest(RegsTest):
         status = await regs.read(regmap.ELOG_STATUS)
         if status != 4:
             problems.append(f"ELOG_STATUS reads {status:#x}, expected 4 entries and no drop")
-        irq = await regs.read(regmap.IRQ_STATUS)
-        if not irq & regmap.IRQ_ECC:
-            problems.append(f"IRQ_STATUS reads {irq:#x} without the ECC event bit")
 
         entries = []
         for index in range(status & 0x1F):
@@ -602,17 +650,33 @@ class ElogWindowTest(RegsTest):
         await env.load([slot_write(2, row, 0, inject=[11, 12]) for row in rows])
         planted = {Location(elogmap.SOURCE_SCRUB, 1, lane, 2, elogmap.LEVEL_LEAF, slot, row)
                    for lane in (0, 1) for slot, row in [(1, 3)] + [(0, row) for row in rows]}
-        await env.set_scrub(1)
-        await poll(env, regmap.ECC_UNCORRECTED, lambda value: value >= uncorrected + 40, 30_000, "two scrub passes")
-        await env.set_scrub(0)
-        await bench.wait(400)
-        total = await regs.read(regmap.ECC_UNCORRECTED) - uncorrected
+        await self.scrub_pass(env, 2 * len(planted))
+        status = await regs.read(regmap.ELOG_STATUS)
+        if status & 0x1F != elogmap.LOG_ENTRIES or not status >> 16:
+            problems.append(f"ELOG_STATUS reads {status:#x} after two passes over {len(planted)} locations, "
+                            f"expected a full log with drops")
+
+        # a drop alone sets the ECC event bit
+        await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ECC)
+        await self.scrub_pass(env, len(planted))
+        irq = await regs.read(regmap.IRQ_STATUS)
+        if not irq & regmap.IRQ_ECC:
+            problems.append(f"IRQ_STATUS reads {irq:#x} after a pass that dropped events from a full log")
+
+        # a pop makes room for the next new location
+        popped = await regs.read(regmap.ELOG_COUNT) + 1
+        await regs.write(regmap.ELOG_POP, 0)
+        held = await regs.read(regmap.ELOG_STATUS) & 0x1F
+        if held != elogmap.LOG_ENTRIES - 1:
+            problems.append(f"{held} entries after a pop of a full log")
+        await self.scrub_pass(env, len(planted))
         status = await regs.read(regmap.ELOG_STATUS)
         held, dropped = status & 0x1F, status >> 16
-        if held != elogmap.LOG_ENTRIES or not dropped:
-            problems.append(f"ELOG_STATUS reads {status:#x} after {total} events at {len(planted)} locations, "
-                            f"expected a full log with drops")
-        logged = 0
+        if held != elogmap.LOG_ENTRIES:
+            problems.append(f"{held} entries after a pass that followed a pop of a full log")
+
+        total = await regs.read(regmap.ECC_UNCORRECTED) - uncorrected
+        logged = popped
         seen = set()
         for _ in range(held):
             location = Location.unpack(await regs.read(regmap.ELOG_LOC))
@@ -627,6 +691,16 @@ class ElogWindowTest(RegsTest):
 
         await env.drain()
         bench.check(not problems, f"{len(problems)} error log problems: " + "; ".join(problems[:10]))
+
+    # walks until ECC_UNCORRECTED has risen by `events`, then stops the walk and lets the last scrub finish
+    @staticmethod
+    async def scrub_pass(env, events, limit=30_000):
+        mark = await env.regs.read(regmap.ECC_UNCORRECTED)
+        await env.set_scrub(1)
+        await poll(env, regmap.ECC_UNCORRECTED, lambda value: value >= mark + events, limit,
+                   f"{events} uncorrectable events")
+        await env.set_scrub(0)
+        await env.bench.wait(400)
 
 
 @pyuvm.test()
