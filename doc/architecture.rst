@@ -281,6 +281,18 @@ tokens it makes visible into the entry of the first of them. The read side count
 down, so the first token of a group carries the group's length to admission and every other token
 carries zero.
 
+The parser's stages are input, check, encode, token and completion, one cycle each. An OVF_WR leaves the
+input stage for a first-half register without waiting for the check stage, and the entry after it joins
+it there, so a pair enters the check stage as one command and overflow writes reach one token every two
+cycles while every other command keeps one a cycle. The 700-bit overflow codeword is too deep to encode
+in one cycle at 575 MHz. Its check bits are therefore computed in four parts on the way into the check
+stage, each over a quarter of the data with the rest held at zero, and the parts are XORed in the check
+stage beside the node and rule encoders. The token carries codeword bits [699:336] and the lane's mask
+side FIFO (``ery_ovf_mask_fifo``) bits [335:0]. The mask FIFOs are written in the token's cycle and
+committed and rolled back with the token FIFOs, and each holds a largest batch. A lane pops its mask FIFO
+for each overflow write it admits. A read is pushed only in a cycle in which the read-back unit has a
+free entry, and its request goes to that unit in the same cycle.
+
 The completion writer writes 16-byte completions in ring order from a buffer of 128 entries and stops the
 fetch when the completion ring is full. The record of a command inside an open batch is marked as held
 and is not written. The next record that is not held ends the batch and releases the held entries, or
@@ -289,6 +301,13 @@ at the head of the buffer until both lanes have released its token, and a flush 
 have arrived. The writer pulses ``barrier_done`` to the parser when it issues that completion, and the
 parser holds a later fence or flush in its token stage until then, which holds every command behind it
 too. A fence or flush that fails validation is not held.
+
+Every token carries the index of its record in the completion buffer as its completion tag, which the
+parser counts as it hands the records over. The read-back unit answers a read with that tag, and the
+writer keeps the answer in a done and an error flag of that buffer entry until the read's record reaches
+the head, so reads may finish in any order. The fetch promised a completion to both entries of an
+overflow write, and their one record returns the second promise with an extra ``cpl_accepted`` pulse in
+the next cycle without a pulse of its own.
 
 Memories
 --------
