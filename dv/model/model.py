@@ -25,10 +25,11 @@ class Expect:
     overflow: tuple
     ecc_trees: tuple
     agree: bool
-    # overflow entries that fail the lookup check (BadEntry), and the overflow hits once every
-    # correctable entry is corrected
+    # overflow entries that fail the lookup check and those that a scrub must mark first (BadEntry), and
+    # the overflow hits once every correctable entry is corrected
     overflow_rows: tuple = ()
     overflow_fixed: tuple = ()
+    overflow_hidden: tuple = ()
 
     def verdict(self):
         return (self.status, self.cause, self.flow)
@@ -74,7 +75,7 @@ class Model:
     """
 
     def __init__(self, cfg=REDUCED, build=BUILD_NOW, inject_en=False, cpl_size_log2=8,
-                 root_checked=True, oracle="linear", strict=False, ovf_check="secded"):
+                 root_checked=True, oracle="linear", strict=False, ovf_check="parity"):
         if oracle not in ("linear", "walk"):
             raise ValueError("oracle is 'linear' or 'walk'")
         if ovf_check not in ("secded", "parity"):
@@ -260,7 +261,7 @@ class Model:
             status, cause, flow = classify(flows, bool(ecc_trees), overflow_ecc)
             answer = Expect(int(status), int(cause), flow, stamp, tuple(sorted(key_linear)),
                             tuple(sorted(tree_walked)), tuple(sorted(overflow)), ecc_trees, agree,
-                            view.failing, tuple(sorted(fixed)))
+                            view.failing, tuple(sorted(fixed)), view.hidden)
             if self.strict and not agree:
                 raise ModelError(f"tree walk disagrees with linear search for {key}: {answer}")
             answers.append(answer)

@@ -51,6 +51,8 @@ class OverflowView:
     stored: tuple
     corrected: tuple
     failing: tuple
+    # entries in error that the lookup check does not see until a scrub marks them
+    hidden: tuple = ()
 
 
 def token_of(command, second=None):
@@ -127,14 +129,13 @@ class TableState:
     def overflow_bad(self):
         return [bad.entry for bad in self.overflow_view().failing]
 
-    # The lookup compares the entries as stored. With check="parity" only an odd number of flipped bits
-    # is seen, which is how a table that checks overall parity on lookup behaves until a scrub marks the
-    # entry.
-    def overflow_view(self, check="secded"):
+    # The lookup compares the entries as stored and checks only their overall parity, so an error of
+    # even weight is hidden from keys until a scrub marks the entry. check="secded" is the full check.
+    def overflow_view(self, check="parity"):
         key = (self.version, check)
         if self._overflow_cache is not None and self._overflow_cache[0] == key:
             return self._overflow_cache[1]
-        stored, corrected, failing = [], [], []
+        stored, corrected, failing, hidden = [], [], [], []
         for index, codeword in enumerate(self.overflow_codewords):
             decoded = OVF_CODE.decode(codeword)
             entry = OverflowEntry.unpack(codeword & OVF_DATA_MASK)
@@ -147,7 +148,9 @@ class TableState:
                 seen = decoded.state != EccState.CLEAN
             if seen:
                 failing.append(BadEntry(index, codeword, single))
-        view = OverflowView(tuple(stored), tuple(corrected), tuple(failing))
+            elif decoded.state != EccState.CLEAN:
+                hidden.append(BadEntry(index, codeword, False))
+        view = OverflowView(tuple(stored), tuple(corrected), tuple(failing), tuple(hidden))
         self._overflow_cache = (key, view)
         return view
 

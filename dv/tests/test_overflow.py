@@ -1,5 +1,5 @@
 import random
-from dataclasses import replace
+from dataclasses import dataclass, replace
 
 import pyuvm
 
@@ -533,8 +533,19 @@ def place_of(index):
     return (0, LEVEL_OVERFLOW, 0, index)
 
 
-# As the protection tests judge tree rows, with the failing overflow entries among the rows: a key may
-# get the error or, once its lane has corrected every correctable row, the answer without it.
+@dataclass(frozen=True)
+class Judged:
+    now: tuple
+    fixed: tuple
+    rows: tuple
+    marked: tuple
+    hidden: tuple
+
+
+# The protection tests' judgement of tree rows, with the overflow entries among the rows. A key may get
+# the answer at its stamp or, once its lane has corrected every correctable row, the answer without the
+# error. An entry with an error of even weight is compared as stored until a scrub marks it, and from then
+# on every key of the lane gets the error.
 class OverflowHostModel(ExtHostModel):
     def judge(self, keys, stamps, lane):
         model = self.model
@@ -560,36 +571,97 @@ class OverflowHostModel(ExtHostModel):
                 if rows and all(row.correctable for row in rows):
                     flows = set(expect.linear) | set(expect.overflow_fixed)
                     fixed = tuple(int(v) for v in classify(flows, False, False))
-                out[index] = (now, fixed, rows)
+                marked = now
+                hidden = tuple(overflow_row(bad) for bad in expect.overflow_hidden)
+                if hidden:
+                    marked = tuple(int(v) for v in classify(set(), bool(expect.ecc_trees), True))
+                out[index] = Judged(now, fixed, tuple(rows), marked, hidden)
             start = end
         return out
 
-    def failing_entries(self, stamp, lane):
-        return [overflow_row(bad) for bad in self.model.state_at(stamp, lane).overflow_view(self.ovf_check).failing]
+    def overflow_rows(self, stamp, lane):
+        view = self.model.state_at(stamp, lane).overflow_view(self.ovf_check)
+        return [overflow_row(bad) for bad in view.failing], [overflow_row(bad) for bad in view.hidden]
 
 
-# A cause-3 result is one lookup event at the lowest entry still failing in the lane.
+def row_key(row):
+    return (row.place(), row.codeword)
+
+
+# Replaces the protection scoreboard's answer check. `corrected` holds the rows a lane has been seen to
+# correct and `marked` the hidden entries it has been seen to mark, so that neither answer may go back.
 class OverflowScoreboard(ExtScoreboard):
     def check_answers(self):
-        pending = list(self.unchecked)
-        super().check_answers()
-        for _, res in pending:
-            if res.status == 2 and res.cause == 3:
-                rows = self.ext.host.failing_entries(res.stamp, self.lane)
-                open_rows = [row for row in rows if (row.place(), row.codeword) not in self.corrected] or rows
-                if not open_rows:
-                    self.fail(f"cause 3 at stamp {res.stamp} with every overflow entry clean")
-                self.ext.elog.lookup(lookup_location(self.lane, open_rows[0]))
+        if not self.unchecked:
+            return
+        pending, self.unchecked = self.unchecked, []
+        judged = self.ext.host.judge([record.key for record, _ in pending], [res.stamp for _, res in pending],
+                                     self.lane)
+        for (record, res), judge in zip(pending, judged):
+            got = res.verdict()
+            where = (f"key tag {record.tag:#06x} accepted in cycle {record.accepted}: {record.key} at stamp "
+                     f"{res.stamp}")
+            single = {row_key(row) for row in judge.rows if row.correctable}
+            hidden = {row_key(row) for row in judge.hidden}
+            if hidden and hidden <= self.marked and got != judge.marked:
+                self.fail(f"{where} gave {got}, but its lane had already marked the entry, so expected "
+                          f"{judge.marked}")
+            if got == judge.now:
+                if judge.now != judge.fixed and single <= self.corrected:
+                    self.fail(f"{where} gave {got}, but its rows were already read corrected in this lane")
+                for row in single:
+                    self.first_error.setdefault(row, record.accepted)
+                    self.last_error[row] = record.accepted
+            elif got == judge.fixed:
+                for row in single - self.corrected:
+                    self.first_fixed[row] = record.accepted
+                self.corrected |= single
+                self.fixed_results += 1
+            elif got == judge.marked:
+                for row in hidden - self.marked:
+                    self.first_marked[row] = record.accepted
+                self.marked |= hidden
+            else:
+                alternatives = [answer for answer in (judge.fixed, judge.marked) if answer != judge.now]
+                self.fail(f"{where} gave (status, cause, flow) {got}, expected {judge.now}"
+                          + "".join(f" or {answer}" for answer in alternatives)
+                          + f" ({self.oracle.explain(record.key, res.stamp, self.lane)})")
+            if res.status != 1 and res.flow:
+                self.fail(f"{where}: flow {res.flow:#x} on a result that is not a hit")
+            if res.status == 1:
+                self.ext.stats.hit(self.lane, res.flow, record.length, res.stamp, record.accepted)
+            elif res.status == 2 and res.cause == 1:
+                failing = [row for row in judge.rows if row_key(row) not in self.corrected]
+                self.ext.elog.lookup(lookup_location(self.lane, failing[0] if failing else judge.rows[0]))
+            elif res.status == 2 and res.cause == 3:
+                self.ext.elog.lookup(self.overflow_location(res.stamp))
+
+    # the lowest entry still failing in this lane, uncorrectable only when the lane has marked it
+    def overflow_location(self, stamp):
+        failing, hidden = self.ext.host.overflow_rows(stamp, self.lane)
+        rows = [row for row in failing if row_key(row) not in self.corrected]
+        rows += [replace(row, correctable=False) for row in hidden if row_key(row) in self.marked]
+        if not rows:
+            self.fail(f"cause 3 at stamp {stamp} with no overflow entry failing in lane {self.lane}")
+        return lookup_location(self.lane, min(rows, key=lambda row: row.row))
 
 
 class OverflowEnv(ExtEnv):
     def build_phase(self):
         super().build_phase()
-        self.host = OverflowHostModel(self.cfg, build=BUILD_COMPLETE)
+        self.host = OverflowHostModel(self.cfg, build=BUILD_COMPLETE, ovf_check="parity")
         self.ring.host_model = self.host
         for board in self.scoreboards:
             board.__class__ = OverflowScoreboard
             board.oracle = self.host
+            board.marked = set()
+            board.first_marked = {}
+
+    def on_block_reset(self):
+        super().on_block_reset()
+        for board in self.scoreboards:
+            board.marked = set()
+            board.first_marked = {}
 
     def offer(self, make_key, rate):
         for source in self.sources:
@@ -729,12 +801,31 @@ class OverflowSingleErrorTest(OverflowEccTest):
         await env.check_final_stamp()
 
 
+async def until_marked(env, key, limit):
+    start = env.bench.cycle
+    while not all(key in board.marked for board in env.scoreboards):
+        if env.bench.cycle - start > limit:
+            lanes = [board.lane for board in env.scoreboards if key not in board.marked]
+            env.bench.fail(f"overflow entry {key[0][3]} not marked in lanes {lanes} within {limit} cycles")
+        await env.bench.wait(100)
+        env.check_answers()
+    return env.bench.cycle - start
+
+
+def cause3(env):
+    return [board.causes.get(3, 0) for board in env.scoreboards]
+
+
+def since(env, before):
+    return [count - earlier for count, earlier in zip(cause3(env), before)]
+
+
 @pyuvm.test()
 class OverflowDoubleErrorTest(OverflowEccTest):
-    """A double-bit error planted in an overflow entry makes every key of both lanes an error with cause
-    3, is logged by lookups and scrubs, is never corrected and is cleared by a rewrite of the entry. Two
-    equal injection positions write the entry clean, and an invalid entry with a double error fails
-    keys too."""
+    """A double-bit error planted in an overflow entry is compared as stored until the scrub walk marks
+    the entry, and from then on every key of the lane is an error with cause 3 until the host rewrites
+    the entry. Scrubs and lookups log it as uncorrectable and nothing corrects it. Two equal injection
+    positions write the entry clean, and an invalid entry with a double error fails keys once marked."""
 
     async def scenario(self, env):
         bench = env.bench
@@ -746,26 +837,30 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         place = place_of(index)
 
         # equal positions cancel
-        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        before = cause3(env)
         await env.load(ports.rewrite(index, inject=[200, 200]))
         await bench.wait(400)
         env.check_answers()
-        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
-        bench.check(not any(seen), f"cause-3 results by lane {seen} after a write with two equal positions")
+        bench.check(not any(since(env, before)),
+                    f"cause-3 results by lane {since(env, before)} after a write with two equal positions")
 
-        # the planted error, then scrub passes over it
+        # the mask bit flip changes which keys hit, and keys see it until the walk marks the entry
+        key = (place, ports.codeword(index, [130, 690]))
         start = bench.cycle
         await env.load(ports.rewrite(index, inject=[130, 690]))
         await bench.wait(600)
+        env.check_answers()
+        bench.check(not any(since(env, before)), f"cause-3 results by lane {since(env, before)} before a scrub "
+                                                 f"read the entry")
         await env.set_scrub(2)
-        await bench.wait(3000)
+        took = await until_marked(env, key, 4000)
+        self.logger.info("measured: double error marked in both lanes %d cycles after the walk started", took)
+        await bench.wait(2500)
         await env.set_scrub(0)
         env.stop_keys()
         await env.drain()
         await bench.wait(200)
         env.check_answers()
-        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
-        bench.check(all(seen), f"cause-3 results by lane {seen} with a double error planted")
         corrected, uncorrected = await env.ecc_counts()
         entries, dropped = await env.read_log()
         scrub = [location(SOURCE_SCRUB, 1, lane, place) for lane in LANES]
@@ -777,12 +872,12 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         passes = [entry.count + 1 for entry in entries if entry.location in scrub]
         bench.check(all(count >= 2 for count in passes), f"scrub reads that found the entry, by lane: {passes}")
         lookups = [entry.location for entry in entries if entry.location.source == SOURCE_LOOKUP]
-        bench.check(all(loc.uncorrectable and loc.level == LEVEL_OVERFLOW and loc.row == index for loc in lookups),
-                    f"lookup entries {[str(loc) for loc in lookups]}")
+        bench.check(lookups and all(loc.uncorrectable and loc.level == LEVEL_OVERFLOW and loc.row == index
+                                    for loc in lookups), f"lookup entries {[str(loc) for loc in lookups]}")
         env.elog.reset()
 
-        # keys still fail after the scrub passes, until the host rewrites the entry
-        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        # keys still fail until the host rewrites the entry, and a later pass finds nothing
+        before = cause3(env)
         env.offer(keys, 0.5)
         await bench.wait(300)
         await env.load(ports.rewrite(index))
@@ -793,8 +888,8 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         await env.drain()
         await bench.wait(200)
         env.check_answers()
-        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
-        bench.check(all(seen), f"cause-3 results by lane {seen} between the scrub passes and the rewrite")
+        bench.check(all(since(env, before)),
+                    f"cause-3 results by lane {since(env, before)} between the scrub passes and the rewrite")
         entries, dropped = await env.read_log()
         stray = [str(entry.location) for entry in entries if entry.location.source == SOURCE_SCRUB]
         bench.check(not stray and not dropped, f"scrub entries {stray} after the rewrite, {dropped} dropped")
@@ -803,21 +898,24 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         bench.check(counts[0] == 0, f"ECC_CORRECTED reads {counts[0]} after the rewrite")
         env.elog.reset()
 
-        # an entry written invalid, with two flips
+        # an entry written invalid, with two flips, fails keys once marked
         other = 13
-        errors = [board.causes.get(3, 0) for board in env.scoreboards]
+        key = ((place_of(other)), OVF_CODE.inject(0, [0, 1]))
         await env.load(ports.write(other, valid=0))
         env.offer(keys, 0.5)
+        start = bench.cycle
         await env.load(ovf_write(other, OverflowEntry(), inject=[0, 1]))
-        await bench.wait(400)
+        await env.set_scrub(2)
+        await until_marked(env, key, 4000)
+        await env.set_scrub(0)
+        await bench.wait(200)
         await env.load(ovf_write(other, OverflowEntry()))
         await bench.wait(200)
         env.stop_keys()
         await env.drain()
         env.check_answers()
-        seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
-        bench.check(all(seen), f"cause-3 results by lane {seen} with a double error in an invalid entry")
         entries, dropped = await env.read_log()
-        check_log(env, entries, dropped)
+        check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 1, lane, place_of(other))
+                                                       for lane in LANES], since=start)
         env.elog.reset()
         await env.check_final_stamp()
