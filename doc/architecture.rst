@@ -27,7 +27,7 @@ The block runs on one clock, 575 MHz at the slow corner of the ASAP7 PDK. The ac
 reset is released through a two-stage synchronizer. After reset, admission issues initialization slots
 that write the all-zero codeword to every row of every RAM of its lane. The key inputs and the command
 fetch stay idle until the initialization status bit is set. The all-zero codeword is a valid SECDED
-codeword that decodes to an empty node or an invalid rule slot.
+codeword that decodes to an empty node, an invalid rule slot or an invalid overflow entry.
 
 Lane pipeline
 -------------
@@ -101,10 +101,41 @@ parity it needs, outside any batch. The opportunities alternate between the two 
 statistics bank can be starved by keys and tokens that fall on the other. Admission's own phase bit
 toggles in every cycle from reset and is given to the statistics units.
 
+Overflow table
+--------------
+
+Each lane holds its overflow table (``ery_overflow``) in flops at the second position of its slot chain,
+one cycle behind the root. Overflow writes, initialization slots, level-15 read tokens and scrub reads
+act on the table there, and keys are compared there, so a key sees exactly the overflow writes ahead of
+it. The mask half of an overflow write is popped from the lane's mask side FIFO one slot earlier, as the
+token leaves admission, so the table write starts from registers. Read tokens and scrub reads are slots
+and never meet, so they share one 700-bit multiplexer into a capture register, from which the read-back
+unit takes a read's codeword one cycle later.
+
+The compare takes three cycles. Every partial result is registered from the table in the key's own
+cycle, so a write one slot behind the key cannot reach any part of its result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 1
+     - per entry, (key ^ value) & mask reduced in four groups of 84 bits and the codeword's parity in
+       eleven groups of 64 bits, with the flow and the bad mark registered beside them
+   * - 2
+     - per entry, hit and parity, then the OR and the AND of the hitting entries' flows
+   * - 3
+     - hit, conflict where the OR and the AND differ, error on any odd parity or bad mark, and the lowest
+       failing entry with its mark
+
+The result then rides a register chain beside the slot chain (36 registers at full size, 15 at reduced
+size) and reaches the merger in the same cycle as the trees' results.
+
 Memory protection
 -----------------
 
-Every stage checks the SECDED code of each row it reads, for keys and for scrub reads alike. A key's
+Every tree stage checks the SECDED code of each row it reads, for keys and for scrub reads alike. A key's
 first failing row travels in its walk state with its class (``err_uncorrectable``) to the merger, which
 reports it to the error log.
 
@@ -131,10 +162,18 @@ itself, so a token on the slot output in the same cycle as the grant decision ca
 write carries the token layout and is written by the stages exactly as a node or rule-slot token, but it
 is not counted, stamped or sent to the command processor.
 
-The overflow table has no check position yet. Its entries are flops in the lane's first stage, and a
-700-bit codeword does not fit the slot payload, so its scrub check is planned to report at position 0,
-ahead of the root, and to keep its own correction beside the table, applied when a scrub write slot that
-names the overflow passes. A scrub then corrects either the overflow entry or one tree row, never both.
+The overflow table is checked differently, because a full SECDED check of 128 entries of 700 bits in
+every cycle would take about half a million XOR gates per lane. Keys see only the overall parity of every
+entry, which takes about 90,000 XOR gates per lane, and a bad mark per entry. The full decode runs only
+for the entry of a scrub read, over three cycles (partial syndromes, syndrome and parity, flip), on a
+copy of the capture register. A single error is corrected through the table's one write port in the
+first cycle after that in which no slot writes the table, and a double or other uncorrectable error sets
+the entry's bad mark. A slot that writes the entry first cancels either, and any write clears the mark.
+The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.
+The scrubber holds the tree rows' events of that read until the report arrives, so the overflow event
+reaches the log first, and it counts the correction in ``ECC_CORRECTED``. Because the correction needs
+no scrub write slot, one scrub can correct the overflow entry and one tree row. An overflow error on a
+key without a bad mark reaches the scrubber as a hint, as a correctable tree row does.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
 an update stage. The compare stage compares each event with the 16 entries and with the events in the

@@ -132,9 +132,12 @@ Second review
      - Overflow entries carry no check bits. One upset in an entry's flow index sends every matching key
        to a wrong flow with a clean hit.
      - high
-     - Each overflow entry is a SECDED codeword. Every entry is checked beside the compare, any bad entry
-       makes the lookup return an error, and the entries are scrubbed like RAM rows.
-     - planned: single and double error planted in an overflow entry, keys checked
+     - Each overflow entry is a SECDED codeword. The lookup takes every entry's overall parity beside the
+       compare and fails every key of the lane (cause 3) on odd parity or a bad mark. The scrub decodes
+       the entry in full, corrects a single error in place and marks any other error bad, so an
+       even-weight error is found within one pass of the walk (row 28).
+     - ``OverflowSingleErrorTest``, ``OverflowDoubleErrorTest``, unit ``keys_against_random_entries``,
+       ``scrub_corrects_single_and_marks_double`` (``overflow``)
    * - 15
      - With one maintenance slot in 64 and saturated hits, every maintenance grant falls on the same
        parity, so the sweep waits forever for a gap in the other statistics bank.
@@ -185,8 +188,8 @@ Third review
 
 The plan as changed by the second lane, batches, fences, protection, flow statistics and export was
 reviewed again in the same way. One finding repeated row 17, whose fix was already in. The rows below
-are the rest. Rows 20, 24 and 26 have no covering test yet: row 20 is a stated limit, and rows 24 and 26
-wait for the overflow table and read-back.
+are the rest. Rows 20 and 26 have no covering test yet: row 20 is a stated limit, and row 26 waits for
+read-back.
 
 .. list-table::
    :header-rows: 1
@@ -246,8 +249,11 @@ wait for the overflow table and read-back.
      - The place of the overflow entry in the scrub order, and whether one scrub corrects both it and a
        tree row at the same index, were open.
      - low
-     - The overflow entry comes first in the order, and one scrub corrects one row.
-     - planned, with the overflow table
+     - The overflow entry's event comes first among a scrub's events. The overflow table corrects its
+       entry in place without a scrub write slot, so one scrub corrects the overflow entry and one tree
+       row at the same index.
+     - unit ``every_error_logged_and_first_corrected``, ``writes_to_the_row_cancel`` (``scrub``),
+       ``writes_cancel_correction`` (``overflow``)
    * - 25
      - The error log's same-cycle folding could never fire, and the rules for a full log against a pop,
        the order of a cycle's events and the cycle in which an event reaches the log were not stated.
@@ -267,3 +273,30 @@ wait for the overflow table and read-back.
      - low
      - The architecture states the reading and its reason.
      - ``LaneDriftTest``, ``StampWrapTest``
+
+Overflow table
+--------------
+
+The check of row 14 was changed when the overflow table was designed. The row below gives the fault of
+the first fix and the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 28
+     - The full SECDED check of every overflow entry in every cycle, as row 14 first had it, takes ten
+       syndrome trees of up to 350 inputs and a 700-input parity per entry, about 490,000 XOR gates per
+       lane at 128 entries, and does not fit one 575 MHz cycle beside the compare.
+     - medium
+     - Keys see only each entry's overall parity, pipelined over two cycles (about 90,000 XOR gates per
+       lane), and a bad mark. The scrub read of an entry runs the full decode over three cycles, corrects
+       a single error in place and marks any other error bad. An odd-weight error fails keys at once,
+       and an even-weight error is found within one pass of the walk, which the specification states.
+     - ``OverflowDoubleErrorTest``, unit ``scrub_corrects_single_and_marks_double``,
+       ``writes_cancel_correction`` (``overflow``)

@@ -620,7 +620,10 @@ An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codewor
      - ``key_t`` layout, 1 compares the bit
 
 An entry hits when it is valid and the key equals the value in every bit the mask selects. Every entry
-of the lane's overflow table is compared and checked for every key.
+of the lane's overflow table is compared with every key. The lookup checks an entry only by its overall
+parity, the XOR of all 700 codeword bits, and by a bad mark that a scrub sets on an uncorrectable entry
+(see `Scrubbing and the error log`_). It compares the entry's bits as they are stored and never corrects
+them.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -638,7 +641,7 @@ result is the first case that applies:
    * - a row the key read in a live tree fails its check
      - error
      - 1
-   * - an overflow entry, valid or not, fails its check
+   * - an overflow entry, valid or not, has odd parity or is marked bad
      - error
      - 3
    * - the hits of the live trees, of the slots within each leaf row and of the overflow table carry
@@ -652,8 +655,11 @@ result is the first case that applies:
      - miss
      - 0
 
-A check fails on any nonzero syndrome or parity. The lookup path never corrects. One flow index seen
-several times is a hit, which is what a move between trees produces while both copies are in place.
+A tree row fails its check on any nonzero syndrome or parity. The lookup path never corrects. An error
+of odd weight in an overflow entry therefore fails every key of the lane at once, while one of even
+weight, such as a double error, is not seen by keys until a scrub has read the entry and marked it. One
+flow index seen several times is a hit, which is what a move between trees produces while both copies
+are in place.
 
 The trees are live after reset except the last, which is the spare. A rebuild writes the spare with
 ordinary tokens while it is not live and then swaps the mask with one tree-map write, after which the old
@@ -1239,13 +1245,31 @@ opportunity, each behind at most a batch, one trip of the scrub read through the
 of the first key behind the scrub write. A scrub already in progress adds its own duration.
 
 A scrub read checks each row in the slot cycle in which a key would read it and logs every failing row,
-correctable or not, as one event. It carries the first correctable row to the end of the lane: the
+correctable or not, as one event. The events of one scrub reach the log in the order of the walk: the
 overflow entry first, then the root, the levels in order and the leaf last, the lowest tree within a
-level and the lowest slot within a leaf row. One scrub corrects at most one row, so other correctable
-rows at the same index wait for the next scrub of that index. The scrubber then decodes that codeword and encodes its data again, and a scrub write
-slot writes the whole codeword back, so that a flipped check bit is mended as well. ``ECC_CORRECTED``
-counts one when the scrub write leaves the lane. One scrub is outstanding per lane. Scrubbing never
-changes a key's result, except that keys behind a scrub write read the corrected row.
+level and the lowest slot within a leaf row. The scrub read carries the first correctable tree row in
+that order to the end of the lane. One scrub corrects at most one tree row, so other correctable tree
+rows at the same index wait for the next scrub of that index. The scrubber then decodes that codeword and
+encodes its data again, and a scrub write slot writes the whole codeword back, so that a flipped check
+bit is mended as well. ``ECC_CORRECTED`` counts one when the scrub write leaves the lane. One scrub is
+outstanding per lane.
+
+The overflow entry of the index is decoded in full beside the table and needs no scrub write slot, so
+one scrub can correct the overflow entry and one tree row. Counted in slots behind the scrub read in
+that lane:
+
+* a single error is corrected in place after the first slot, from the fourth on, that writes no overflow
+  entry, and ``ECC_CORRECTED`` counts one then,
+* any other failing entry (a double error, or an odd-weight error that is not a single one) is marked
+  bad after the third slot,
+* an overflow write to the entry in an earlier slot cancels the correction or the mark, and the write's
+  data stays,
+* a write to an entry clears its bad mark.
+
+Keys behind the correction read the corrected entry. Keys behind the mark are answered with cause 3
+and log an uncorrectable event until the entry is written. Because the walk reads every index, an
+even-weight error in one overflow entry is detected within one pass of the walk, at most 1,280 walk
+reads at full size and 32 at reduced size. Scrubbing never changes a key's result otherwise.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
@@ -1253,7 +1277,8 @@ full (16 entries) is dropped and counted. Software reads the oldest entry in the
 it by writing ``ELOG_POP``, which is ignored when the log is empty. A lookup event names the first
 failing row of the key, which is the lowest live tree with an error, and within it the first row of the
 walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
-tree has one, as the lowest failing entry.
+tree has one, as the lowest failing entry, and it is uncorrectable only when that entry is marked bad.
+Otherwise its index goes to the scrubber as the hint of a correctable row.
 
 The log takes every event of every cycle, up to a lookup, a scrub and a statistics event from each lane
 and a read-back event. An event reaches the log in the cycle in which its source presents it at the
@@ -1666,7 +1691,8 @@ Scrub write against a token
    rewrote its row reads the token's codeword, so an error that the token overwrote is neither logged nor
    corrected. Each lane has one scrub outstanding, from the
    admission of its scrub read until its scrub write has left the lane. A scrub write otherwise lands in
-   slot order like a token.
+   slot order like a token. The overflow entry's own correction and bad mark follow the slot rules in
+   `Scrubbing and the error log`_.
 
 Hit, sweep clear and flush on one counter
    Hits, sweep clears and flush clears of one flow in one counter bank pass through one
@@ -1939,9 +1965,8 @@ Features absent from this build
 
 The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, flow
 flushes, batches, NOP, initialization, SECDED on every row written, the lookup-path check, scrubbing, the
-error log, the flow counters and the export sweep. It answers in place of the rest as follows.
+error log, the flow counters, the export sweep and the overflow table. It answers in place of the rest as
+follows.
 
-* The overflow table is absent, so no key hits it and cause 3 never occurs.
-* The scrubber reads and corrects every tree table but not the overflow table, which is absent.
 * Read-back is absent, so the error log never records a read-back event (source 2) and the AXI4 master
   never writes with ID 2.
