@@ -73,6 +73,16 @@ one tree (level 0 is the root register), and a rule-slot write targets one of th
 tree's leaf stage. Because a slot RAM holds one slot of every row, a token writes its slot without a
 write mask.
 
+A read token reads its row where a write would write it and never writes. Every stage compares the
+read's lane, tree and level (and the leaf its slot) with its own, so exactly one stage of the named lane
+reads the row. The stage reports the raw codeword in the cycle in which it would report a scrub check of
+that row, and the lane puts it in place of the token's data. The node stages and the leaf take the
+codeword into the register that a scrub read loads from the RAM output. The capture therefore adds no
+load to the RAM output, whose path into the leaf's partial syndromes is the slowest of the stage. The leaf picks
+the named slot out of that register one cycle later. Once the data is replaced, the read no longer
+carries its lane. The root of every tree therefore marks a read that names its lane in the walk state,
+and the flag reaches the merger beside each tree's result.
+
 Admission and slot scheduling
 -----------------------------
 
@@ -186,11 +196,25 @@ Merger
 ------
 
 The merger masks each tree's result with the live mask, which is a register at the merger stage written
-only by tree-map tokens. An ECC error on a live tree's path makes the result an error. Otherwise the
-flow indices from the live trees, the slots of each leaf row and the overflow table are compared: no
-index is a miss, one index is a hit even when it is seen several times, and two different indices are a
-conflict error. The result carries the key's tag and its token stamp, the count of tokens that entered
-the lane before the key.
+only by tree-map tokens. The overflow table's result arrives in the same cycle as the trees' results and
+is never masked. An ECC error on a live tree's path makes the result an error with cause 1, and an
+overflow error one with cause 3. Otherwise the flow indices from the live trees, the slots of each leaf
+row and the overflow entries are compared: no index is a miss, one index is a hit even when it is seen
+several times, and two different indices are a conflict error. The result carries the key's tag and its
+token stamp, the count of tokens that entered the lane before the key.
+
+The lookup event of an error names the lowest live tree with an error, or the overflow entry
+(level 15, tree 0, slot 0) when no live tree has one. The overflow table marks its entry uncorrectable
+only after a scrub has found it so, and otherwise the event is correctable and its entry index goes to
+the scrubber as a hint, like a tree row's.
+
+A read token that names the lane leaves the merger one cycle after it arrives, on its own exit to the
+read-back unit with its op, completion tag and data. It never waits for the results ahead of it,
+because a read changes nothing that a result depends on. A read of the tree map takes the live mask in
+that cycle into bits [8:0] of its data, so it sees every tree-map write ahead of it and none behind it.
+A read of a flow's counters also sends a statistics operation with the read flag, its flow and its
+completion tag, at the same point in the pipeline as a flush, and the statistics unit returns both
+banks' rows to the read-back unit. A read of another lane passes the merger as any other token.
 
 Fences and flushes are released at the merger. A counter holds the number of keys that have entered
 the merger and whose results are not yet accepted at the output. When a fence or flush token enters the
