@@ -13,6 +13,13 @@ module ery_lane #(
     output logic                                             res_credit_return,
     output logic                                             release_valid,
     output ery_pkg::token_exit_t                             release_o,
+    output logic                                             read_exit_valid,
+    output ery_pkg::token_exit_t                             read_exit_o,
+    input  logic                                             ovf_mask_valid,
+    input  logic                  [      ery_pkg::KEY_W-1:0] ovf_mask,
+    output logic                                             ovf_mask_pop,
+    output logic                                             ovf_read_valid,
+    output ery_pkg::ovf_read_t                               ovf_read_o,
     output logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
     output ery_pkg::lane_events_t                            events_o,
     input  logic                  [                    31:0] scrub_period,
@@ -80,6 +87,9 @@ module ery_lane #(
   ery_pkg::key_t stage_key[STAGES];
   ery_pkg::tree_res_t [CFG.trees-1:0] tree_res;
   ery_pkg::scrub_check_t tree_check[CFG.trees][STAGES];
+  ery_pkg::read_capture_t tree_capture[CFG.trees][STAGES];
+  ery_pkg::tree_res_t ovf_res;
+  ery_pkg::ovf_check_t ovf_check;
 
   // slot chain
   // only the kind is reset, because nothing reads the payload of a bubble
@@ -102,9 +112,10 @@ module ery_lane #(
     assign slot_pipe[position+1].payload = payload_q[position];
   end
 
-  // scrub carry
+  // scrub carry and read capture
   // a scrub read picks up the first correctable row at each stage's check, the lowest tree first,
-  // unless an earlier stage has already filled it
+  // unless an earlier stage has already filled it. A read token takes the codeword of the one stage
+  // that captured for it in place of its data.
   for (genvar position = 0; position < TREE_CYCLES; position++) begin : g_scrub_carry
     localparam int STAGE_AT = check_stage(position);
 
@@ -113,6 +124,9 @@ module ery_lane #(
     end else begin : g_check
       ery_pkg::scrub_rd_t carried;
       ery_pkg::scrub_rd_t filled;
+      ery_pkg::token_t read_token;
+      logic [CFG.trees-1:0] captured;
+      logic [ery_pkg::RULE_CW_W-1:0] captured_codeword;
       logic [CFG.trees-1:0] fixes;
       logic [CFG.trees-1:0] first_fix;
       logic [TREE_INDEX_W-1:0] first_tree;
@@ -152,8 +166,28 @@ module ery_lane #(
         end
       end
 
-      assign payload_in[position] = (slot_pipe[position].kind == ery_pkg::SLOT_SCRUB_RD) ?
-          ery_pkg::PAYLOAD_W'(filled) : slot_pipe[position].payload;
+      always_comb begin
+        captured_codeword = '0;
+        for (int tree = 0; tree < CFG.trees; tree++) begin
+          captured[tree] = tree_capture[tree][STAGE_AT].valid;
+          captured_codeword = captured_codeword | tree_capture[tree][STAGE_AT].codeword;
+        end
+      end
+
+      always_comb begin
+        read_token = ery_pkg::slot_token(slot_pipe[position]);
+        read_token.data = captured_codeword;
+      end
+
+      always_comb begin
+        if (slot_pipe[position].kind == ery_pkg::SLOT_SCRUB_RD) begin
+          payload_in[position] = ery_pkg::PAYLOAD_W'(filled);
+        end else if ((slot_pipe[position].kind == ery_pkg::SLOT_TOKEN) && (|captured)) begin
+          payload_in[position] = ery_pkg::PAYLOAD_W'(read_token);
+        end else begin
+          payload_in[position] = slot_pipe[position].payload;
+        end
+      end
     end
   end
 
@@ -172,18 +206,42 @@ module ery_lane #(
   for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_tree
     ery_tree #(
         .CFG       (CFG),
+        .LANE      (LANE),
         .TREE      (tree),
         .slot_t    (slot_t),
         .tree_res_t(ery_pkg::tree_res_t)
     ) u_tree (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .stage_slot_i (stage_slot),
-        .stage_key_i  (stage_key),
-        .tree_res_o   (tree_res[tree]),
-        .scrub_check_o(tree_check[tree])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .stage_slot_i  (stage_slot),
+        .stage_key_i   (stage_key),
+        .tree_res_o    (tree_res[tree]),
+        .scrub_check_o (tree_check[tree]),
+        .read_capture_o(tree_capture[tree])
     );
   end
+
+  // overflow table
+  // it takes the mask one slot ahead of the write, and its result rides beside the chain to the
+  // merger input
+  ery_overflow #(
+      .CFG         (CFG),
+      .LANE        (LANE),
+      .RESULT_DELAY(TREE_CYCLES - 1),
+      .slot_t      (slot_t)
+  ) u_overflow (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .admit_slot_i(slot_pipe[0]),
+      .slot_i      (slot_pipe[1]),
+      .mask_valid  (ovf_mask_valid),
+      .mask_i      (ovf_mask),
+      .mask_pop    (ovf_mask_pop),
+      .res_o       (ovf_res),
+      .read_valid  (ovf_read_valid),
+      .read_o      (ovf_read_o),
+      .check_o     (ovf_check)
+  );
 
   // scrubber
   ery_scrub #(
@@ -201,6 +259,7 @@ module ery_lane #(
       .scrub_ready (scrub_ready),
       .admit_slot_i(slot_i),
       .check_i     (tree_check),
+      .ovf_check_i (ovf_check),
       .end_slot_i  (slot_pipe[TREE_CYCLES]),
       .hint_valid  (lookup_event_valid && !lookup_event_loc.uncorrectable),
       .hint_row    (lookup_event_loc.row[ery_pkg::ROW_W-1:0]),
@@ -221,12 +280,15 @@ module ery_lane #(
       .rst_n             (rst_n),
       .slot_i            (slot_pipe[TREE_CYCLES]),
       .tree_res_i        (tree_res),
+      .ovf_res_i         (ovf_res),
       .m_res_tvalid      (m_res_tvalid),
       .m_res_tready      (m_res_tready),
       .m_res_tdata       (m_res_tdata),
       .res_credit_return (res_credit_return),
       .release_valid     (release_valid),
       .release_o         (release_o),
+      .read_exit_valid   (read_exit_valid),
+      .read_exit_o       (read_exit_o),
       .live_mask_o       (live_mask_o),
       .events_o          (events_o),
       .stats_op_o        (stats_op_o),
@@ -261,6 +323,28 @@ module ery_lane #(
         slot_i.kind == ery_pkg::SLOT_INIT
       }
   ));
+
+  overflow_result_only_for_keys :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ovf_res.hit || ovf_res.ecc_err) |-> slot_pipe[TREE_CYCLES].kind == ery_pkg::SLOT_KEY);
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_capture_checks
+    logic [CFG.trees-1:0] capture_valid;
+
+    for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_tree_captures
+      assign capture_valid[tree] = tree_capture[tree][stage].valid;
+
+      capture_beside_read_token :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tree_capture[tree][stage].valid
+              |-> slot_pipe[check_position(
+          stage
+      )].kind == ery_pkg::SLOT_TOKEN);
+    end
+
+    one_capture_per_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(capture_valid));
+  end
 
   for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_result_checks
     result_only_for_keys :

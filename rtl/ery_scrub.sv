@@ -3,6 +3,7 @@ module ery_scrub #(
     parameter int unsigned LANE = 0,
     parameter type slot_t = ery_pkg::slot_t,
     parameter type scrub_check_t = ery_pkg::scrub_check_t,
+    parameter type ovf_check_t = ery_pkg::ovf_check_t,
     localparam int unsigned STAGES = CFG.levels + 2
 ) (
     input  logic                                    clk,
@@ -15,6 +16,7 @@ module ery_scrub #(
     input  logic                                    scrub_ready,
     input  slot_t                                   admit_slot_i,
     input  scrub_check_t                            check_i     [CFG.trees][STAGES],
+    input  ovf_check_t                              ovf_check_i,
     input  slot_t                                   end_slot_i,
     input  logic                                    hint_valid,
     input  logic               [ery_pkg::ROW_W-1:0] hint_row,
@@ -102,7 +104,14 @@ module ery_scrub #(
   logic               [       ERRORS-1:0] reported_uncorrectable;
   logic               [       ERRORS-1:0] first;
   logic                                   any_pending;
+  logic                                   tree_drain;
+  logic               [       ERRORS-1:0] drained;
   ery_pkg::elog_loc_t                     first_loc;
+  ery_pkg::elog_loc_t                     ovf_loc;
+
+  logic                                   ovf_wait_q;
+  logic                                   ovf_pending_q;
+  logic                                   ovf_uncorrectable_q;
 
   // error position in the pending vectors: stage, then tree, then slot
   function automatic int unsigned error_index(int unsigned stage, int unsigned tree,
@@ -292,7 +301,7 @@ module ery_scrub #(
       hint_read_q <= 1'b0;
       corrected <= 1'b0;
     end else begin
-      corrected <= write_done;
+      corrected <= write_done || (ovf_check_i.valid && ovf_check_i.corrected);
       unique case (state_q)
         SCRUB_IDLE: begin
           if (init_done && !any_pending && (hint_pending_q || due_q)) begin
@@ -359,7 +368,44 @@ module ery_scrub #(
     end
   end
 
-  assign any_pending = |pending_q;
+  // overflow report
+  // the overflow entry is checked beside the table and reports after the root has, so the tree
+  // events of the read wait for it, which keeps the overflow event first in the log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_wait_q <= 1'b0;
+      ovf_pending_q <= 1'b0;
+      ovf_uncorrectable_q <= 1'b0;
+    end else begin
+      if (read_sent) begin
+        ovf_wait_q <= 1'b1;
+      end else if (ovf_check_i.valid) begin
+        ovf_wait_q <= 1'b0;
+      end
+
+      if (ovf_check_i.valid) begin
+        ovf_pending_q <= ovf_check_i.single || ovf_check_i.uncorrectable;
+        ovf_uncorrectable_q <= ovf_check_i.uncorrectable;
+      end else begin
+        ovf_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ovf_loc = '{
+          row: 16'(row_q),
+          zero: 1'b0,
+          slot: '0,
+          level: ery_pkg::ELOG_LEVEL_OVERFLOW,
+          tree: '0,
+          lane: 1'(LANE),
+          uncorrectable: ovf_uncorrectable_q,
+          source: ery_pkg::ELOG_SCRUB
+      };
+
+  assign tree_drain = !ovf_wait_q && !ovf_pending_q;
+  assign drained = tree_drain ? first : '0;
+  assign any_pending = (|pending_q) || ovf_wait_q || ovf_pending_q;
 
   always_comb begin
     first = '0;
@@ -396,14 +442,16 @@ module ery_scrub #(
       uncorrectable_q <= '0;
       event_valid <= 1'b0;
     end else begin
-      pending_q <= (pending_q & ~first) | reported;
-      uncorrectable_q <= (uncorrectable_q & ~first) | reported_uncorrectable;
-      event_valid <= any_pending;
+      pending_q <= (pending_q & ~drained) | reported;
+      uncorrectable_q <= (uncorrectable_q & ~drained) | reported_uncorrectable;
+      event_valid <= ovf_pending_q || (|drained);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (any_pending) begin
+    if (ovf_pending_q) begin
+      event_loc <= ovf_loc;
+    end else if (|drained) begin
       event_loc <= first_loc;
     end
   end
@@ -431,6 +479,13 @@ module ery_scrub #(
 `ifndef SYNTHESIS
   reports_only_while_reading :
   assert property (@(posedge clk) disable iff (!rst_n) (|reported) |-> state_q == SCRUB_READ);
+
+  overflow_reports_once_per_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_check_i.valid |-> ovf_wait_q);
+
+  overflow_and_tree_corrections_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovf_check_i.valid && ovf_check_i.corrected |-> !write_done);
 
   report_never_repeats :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(reported & pending_q)));

@@ -9,6 +9,9 @@ module ery_scrub_lane_tb #(
     output logic                              scrub_urgent,
     output logic [$bits(ery_pkg::slot_t)-1:0] scrub_slot,
     input  logic                              scrub_ready,
+    input  logic                              ovf_mask_valid,
+    input  logic [        ery_pkg::KEY_W-1:0] ovf_mask,
+    output logic                              ovf_mask_pop,
     output logic                              scrub_event_valid,
     output logic [                      31:0] scrub_event_loc,
     output logic                              scrub_corrected
@@ -23,11 +26,15 @@ module ery_scrub_lane_tb #(
   ery_pkg::lane_events_t events;
   ery_pkg::stats_op_t stats_op;
   ery_pkg::elog_loc_t lookup_loc;
+  ery_pkg::token_exit_t read_exit;
+  ery_pkg::ovf_read_t ovf_read;
   logic [ery_pkg::MAX_TREES_C-1:0] live_mask;
   logic res_tvalid;
   logic credit_return;
   logic release_valid;
   logic lookup_valid;
+  logic read_exit_valid;
+  logic ovf_read_valid;
 
   ery_lane #(
       .CFG (CFG),
@@ -42,6 +49,13 @@ module ery_scrub_lane_tb #(
       .res_credit_return (credit_return),
       .release_valid     (release_valid),
       .release_o         (release_token),
+      .read_exit_valid   (read_exit_valid),
+      .read_exit_o       (read_exit),
+      .ovf_mask_valid    (ovf_mask_valid),
+      .ovf_mask          (ovf_mask),
+      .ovf_mask_pop      (ovf_mask_pop),
+      .ovf_read_valid    (ovf_read_valid),
+      .ovf_read_o        (ovf_read),
       .live_mask_o       (live_mask),
       .events_o          (events),
       .scrub_period      (scrub_period),

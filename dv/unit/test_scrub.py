@@ -3,8 +3,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from dv.model.elog import LEVEL_LEAF, SOURCE_SCRUB, Location
-from dv.model.secded import NODE_CODE, RULE_CODE, EccState
+from dv.model.elog import LEVEL_LEAF, LEVEL_OVERFLOW, SOURCE_SCRUB, Location
+from dv.model.formats import KEY_WIDTH
+from dv.model.secded import NODE_CODE, OVF_CODE, RULE_CODE, EccState
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, read, reset, start_clock
 
@@ -12,6 +13,8 @@ NODE_WR = 0
 SLOT_WR = 1
 OVF_WR = 2
 SLOTS = 8
+KEY_MASK = (1 << KEY_WIDTH) - 1
+OVF_DECODE = 4
 
 
 class ScrubLaneBench:
@@ -22,6 +25,8 @@ class ScrubLaneBench:
         self.dut = dut
         self.cfg = configuration(dut)
         self.rng = random.Random(seed)
+        self.overflow_rng = random.Random(seed + 1000)
+        self.overflow_rate = 0.0
         self.table = {}
         self.queue = []
         self.next_slot = None
@@ -37,9 +42,19 @@ class ScrubLaneBench:
         self.cancelled = 0
         self.logged = 0
         self.cycle = 0
+        self.masks = []
+        self.event_order = []
+        self.ovf_fix = None
+        self.ovf_corrected = 0
+        self.ovf_cancelled = 0
+        self.ovf_first = 0
 
     def places(self, row):
         """Every row at index `row`, in the order the scrub read meets them."""
+        overflow = [(0, LEVEL_OVERFLOW, 0, row)] if row < self.cfg.ovf_entries else []
+        return overflow + self.tree_places(row)
+
+    def tree_places(self, row):
         out = []
         for level in range(self.cfg.levels + 1):
             rows = 1 if level == 0 else min(1 << level, self.cfg.level_rows_max)
@@ -51,22 +66,30 @@ class ScrubLaneBench:
 
     @staticmethod
     def code(place):
-        return RULE_CODE if place[1] == LEVEL_LEAF else NODE_CODE
+        return {LEVEL_LEAF: RULE_CODE, LEVEL_OVERFLOW: OVF_CODE}.get(place[1], NODE_CODE)
 
     def token(self, place, data, flips=()):
         tree, level, slot, row = place
         code = self.code(place)
         codeword = code.inject(code.encode(data), flips)
-        if level == LEVEL_LEAF:
+        if level == LEVEL_OVERFLOW:
+            word = layouts.token_word(OVF_WR, row=row, data=codeword >> KEY_WIDTH)
+        elif level == LEVEL_LEAF:
             word = layouts.token_word(SLOT_WR, tree=tree, row=row, slot=slot, data=codeword)
         else:
             word = layouts.token_word(NODE_WR, tree=tree, level=level, row=row, data=codeword)
         return (layouts.token_slot(word), place, codeword)
 
+    def overflow_token(self, row=None, counts=(0, 1, 1, 2)):
+        rng = self.overflow_rng
+        row = rng.randrange(self.cfg.ovf_entries) if row is None or row >= self.cfg.ovf_entries else row
+        flips = rng.sample(range(OVF_CODE.width), rng.choice(counts))
+        return self.token((0, LEVEL_OVERFLOW, 0, row), rng.getrandbits(OVF_CODE.k), flips)
+
     def random_token(self, row=None):
         if row is None:
             row = self.rng.randrange(self.cfg.leaf_rows)
-        place = self.rng.choice(self.places(row))
+        place = self.rng.choice(self.tree_places(row))
         data = self.rng.getrandbits(self.code(place).k)
         flips = self.rng.sample(range(self.code(place).width), self.rng.choice((0, 0, 1, 1, 2, 3)))
         return self.token(place, data, flips)
@@ -82,7 +105,7 @@ class ScrubLaneBench:
         for row in range(max(self.cfg.leaf_rows, 1 << self.cfg.levels)):
             await FallingEdge(dut.clk)
             dut.slot_i.value = layouts.init_slot(row)
-        for row in range(self.cfg.leaf_rows):
+        for row in range(max(self.cfg.leaf_rows, self.cfg.ovf_entries)):
             for place in self.places(row):
                 self.table[place] = 0
 
@@ -96,7 +119,10 @@ class ScrubLaneBench:
                 continue
             single = decoded.state == EccState.SINGLE
             events.add(Location(SOURCE_SCRUB, int(not single), 0, *place))
-            if single and fix is None:
+            if place[1] == LEVEL_OVERFLOW:
+                if single:
+                    self.ovf_fix = {"row": place[3], "clean": OVF_CODE.encode(decoded.data), "age": 0}
+            elif single and fix is None:
                 fix = (place, self.code(place).encode(decoded.data))
         return events, fix
 
@@ -104,6 +130,12 @@ class ScrubLaneBench:
         if self.expected_events is None:
             return
         self.logged += len(self.events)
+        overflow = [event for event in self.expected_events if event.level == LEVEL_OVERFLOW]
+        if overflow and self.event_order[:1] != overflow:
+            raise CheckError(f"cycle {self.cycle}: the overflow event of row {self.read} is not the first of "
+                             f"its scrub: {[str(event) for event in self.event_order]}")
+        self.ovf_first += bool(overflow)
+        self.event_order = []
         if self.events != self.expected_events:
             missing = sorted(map(str, self.expected_events - self.events))
             extra = sorted(map(str, self.events - self.expected_events))
@@ -111,12 +143,30 @@ class ScrubLaneBench:
         self.events = set()
         self.expected_events = None
 
+    def step_overflow_fix(self, kind, place):
+        """The overflow correction lands after the first slot from the fourth behind the scrub read that
+        writes no overflow entry, unless a write to the entry comes first."""
+        fix = self.ovf_fix
+        if fix is None or kind == layouts.SLOT_SCRUB_RD:
+            return
+        fix["age"] += 1
+        overflow_write = kind == layouts.SLOT_TOKEN and place[1] == LEVEL_OVERFLOW
+        if overflow_write and place[3] == fix["row"]:
+            self.ovf_cancelled += 1
+            self.ovf_fix = None
+        elif fix["age"] >= OVF_DECODE and not overflow_write:
+            self.table[(0, LEVEL_OVERFLOW, 0, fix["row"])] = fix["clean"]
+            self.ovf_corrected += 1
+            self.ovf_fix = None
+
     def apply(self, slot_word, place=None, codeword=None):
         """A slot leaves admission: the table changes in slot order."""
         kind = slot_word >> layouts.PAYLOAD_W
         payload = slot_word & ((1 << layouts.PAYLOAD_W) - 1)
         if kind == layouts.SLOT_TOKEN:
             self.table[place] = codeword
+            if place[1] == LEVEL_OVERFLOW:
+                self.masks.append(codeword & KEY_MASK)
             if self.read is not None and place[3] == self.read and self.fix is not None:
                 self.cancelled += not self.window_hit
                 self.window_hit = True
@@ -148,6 +198,7 @@ class ScrubLaneBench:
             self.writes += 1
             self.fix = None
             self.read = None
+        self.step_overflow_fix(kind, place)
 
     async def run(self, cycles, token_rate, aim=0.0):
         dut = self.dut
@@ -164,6 +215,12 @@ class ScrubLaneBench:
                 self.apply(word, place, codeword)
             else:
                 dut.slot_i.value = layouts.slot(layouts.SLOT_BUBBLE)
+                self.step_overflow_fix(layouts.SLOT_BUBBLE, None)
+            dut.ovf_mask_valid.value = int(bool(self.masks))
+            dut.ovf_mask.value = self.masks[0] if self.masks else 0
+            if self.overflow_rng.random() < self.overflow_rate:
+                aimed = self.read is not None and self.overflow_rng.random() < aim
+                self.queue.append(self.overflow_token(self.read if aimed else None))
             if self.rng.random() < token_rate:
                 aimed = self.read is not None and self.rng.random() < aim
                 self.queue.append(self.random_token(self.read if aimed else None))
@@ -174,6 +231,9 @@ class ScrubLaneBench:
                 self.next_slot = read(dut.scrub_slot)
             if read(dut.scrub_event_valid):
                 self.events.add(Location.unpack(read(dut.scrub_event_loc)))
+                self.event_order.append(Location.unpack(read(dut.scrub_event_loc)))
+            if read(dut.ovf_mask_pop):
+                self.masks.pop(0)
             self.corrected += read(dut.scrub_corrected)
             await RisingEdge(dut.clk)
             self.cycle += 1
@@ -183,8 +243,9 @@ class ScrubLaneBench:
         self.queue.clear()
         await self.run(200, 0.0)
         self.close_read()
-        if self.corrected != self.writes:
-            raise CheckError(f"{self.corrected} corrections counted for {self.writes} scrub writes")
+        if self.corrected != self.writes + self.ovf_corrected:
+            raise CheckError(f"{self.corrected} corrections counted for {self.writes} scrub writes and "
+                             f"{self.ovf_corrected} overflow corrections")
 
 
 @cocotb.test()
@@ -195,17 +256,21 @@ async def every_error_logged_and_first_corrected(dut):
     await bench.start()
     for _ in range(120):
         bench.queue.append(bench.random_token())
+    for row in range(bench.cfg.ovf_entries):
+        bench.queue.append(bench.overflow_token(row, counts=(1, 1, 1, 2)))
     await bench.run(200, 0.0)
     dut.scrub_period.value = 1
     await bench.run(14000, 0.0)
     await bench.finish()
-    dut._log.info("%d scrub reads, %d events, %d scrub writes", bench.reads, bench.logged, bench.writes)
+    dut._log.info("%d scrub reads, %d events, %d scrub writes, %d overflow corrections, %d overflow events first",
+                  bench.reads, bench.logged, bench.writes, bench.ovf_corrected, bench.ovf_first)
     left = [place for place, codeword in bench.table.items()
             if bench.code(place).decode(codeword).state == EccState.SINGLE]
     if left:
         raise CheckError(f"{len(left)} correctable rows left after the passes, such as {left[:3]}")
-    if bench.writes < 50:
-        raise CheckError(f"only {bench.writes} scrub writes")
+    if bench.writes < 50 or bench.ovf_corrected < 6 or bench.ovf_first < 8:
+        raise CheckError(f"only {bench.writes} scrub writes, {bench.ovf_corrected} overflow corrections and "
+                         f"{bench.ovf_first} overflow events")
 
 
 @cocotb.test()
@@ -214,16 +279,19 @@ async def writes_to_the_row_cancel(dut):
     drop the correction; the other corrections still land."""
     bench = ScrubLaneBench(dut, 42)
     await bench.start()
+    bench.overflow_rate = 0.02
     dut.scrub_period.value = 1
     for _ in range(4):
         for _ in range(200):
             bench.queue.append(bench.random_token())
         await bench.run(3000, 0.02, aim=0.6)
     await bench.finish()
-    dut._log.info("%d scrub reads, %d events, %d scrub writes, %d corrections cancelled", bench.reads,
-                  bench.logged, bench.writes, bench.cancelled)
-    if bench.writes < 20 or bench.cancelled < 10:
-        raise CheckError(f"only {bench.writes} scrub writes and {bench.cancelled} cancelled corrections")
+    dut._log.info("%d scrub reads, %d events, %d scrub writes, %d corrections cancelled, %d overflow corrections, "
+                  "%d cancelled", bench.reads, bench.logged, bench.writes, bench.cancelled, bench.ovf_corrected,
+                  bench.ovf_cancelled)
+    if bench.writes < 20 or bench.cancelled < 10 or bench.ovf_corrected < 10 or bench.ovf_cancelled < 3:
+        raise CheckError(f"only {bench.writes} scrub writes, {bench.cancelled} cancelled corrections, "
+                         f"{bench.ovf_corrected} overflow corrections and {bench.ovf_cancelled} cancelled")
 
 
 @cocotb.test()
