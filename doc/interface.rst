@@ -1591,7 +1591,9 @@ Interrupts
 ~~~~~~~~~~
 
 An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
-0 set. An event in the cycle in which the clearing write is accepted leaves the bit set. ``irq`` is high
+0 set. Bits 0, 1 and 3 take their event in the cycle after the handshake of its write response, and bit
+2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle in
+which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
 while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
 register of its own, so it follows a write to either in the cycle after the write is accepted.
 
