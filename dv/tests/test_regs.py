@@ -3,7 +3,8 @@ from pathlib import Path
 
 import pyuvm
 
-from dv.model import EMPTY_NODE, FULL, REDUCED, CmdStatus, Opcode, fence, flush, node_write, nop, slot_write
+from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Opcode, fence, flush, map_write, node_write, nop,
+                      slot_write)
 from dv.model import elog as elogmap
 from dv.model import regs as regmap
 from dv.model.elog import Location
@@ -831,6 +832,71 @@ class RingRulesTest(RegsTest):
         bench.check(not problems, f"{len(problems)} ring register problems: " + "; ".join(problems[:10]))
 
 
+@pyuvm.test()
+class ExportDoorbellTest(RegsTest):
+    """EXP_TAIL and EXP_HEAD on a full export ring: doorbells out of range release nothing, and one in
+    range lets exactly that many records more be written. LIVE_MASK0 and LIVE_MASK1 follow tree-map
+    writes."""
+
+    budget = 120_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        export = env.export
+        problems = []
+        await env.setup()
+
+        # live masks
+        spare = env.cfg.spare
+        for mask in (0x5, 1 << spare, env.cfg.reset_live_mask):
+            await env.load([map_write(mask)])
+            await bench.wait(2 * env.latency)
+            for offset in (regmap.LIVE_MASK0, regmap.LIVE_MASK1):
+                got = await regs.read(offset)
+                if got != mask:
+                    problems.append(f"{regmap.BY_OFFSET[offset].name} reads {got:#x} after a tree-map write of "
+                                    f"{mask:#x}")
+
+        # 32 flows hit while the host takes no record
+        tree = PortTree(0, base_row=4)
+        flows = list(range(100, 132))
+        await env.install(tree, flows)
+        export.hold = True
+        env.keys([tree.rule(flow) for flow in flows], rate=0.1)
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        await bench.wait_until(lambda: export.full, 80_000, "a full export ring")
+        await bench.wait(1000)
+        written = export.written
+        tail = await regs.read(regmap.EXP_TAIL)
+        if tail != export.write_index:
+            problems.append(f"EXP_TAIL reads {tail}, {export.write_index} records were written")
+        for data in (export.size, 0x1FFFF, 0x10000 | 10):
+            await regs.write(regmap.EXP_HEAD, data)
+            got = await regs.read(regmap.EXP_HEAD)
+            if got != 0:
+                problems.append(f"EXP_HEAD reads {got:#x} after a doorbell of {data:#x} on a ring of {export.size}")
+        await bench.wait(1000)
+        if export.written != written:
+            problems.append(f"{export.written - written} records written into a full ring after ignored doorbells")
+
+        # ten entries freed, ten records more
+        export.release(10)
+        await bench.wait_until(lambda: export.written >= written + 10, 20_000, "records after EXP_HEAD moved")
+        await bench.wait(1000)
+        if export.written != written + 10:
+            problems.append(f"{export.written - written} records written after EXP_HEAD freed 10 entries")
+        tail = await regs.read(regmap.EXP_TAIL)
+        if tail != export.write_index:
+            problems.append(f"EXP_TAIL reads {tail}, {export.write_index} records were written")
+
+        export.release()
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        await env.final_drain(flows)
+        bench.check(not problems, f"{len(problems)} export ring problems: " + "; ".join(problems[:10]))
+
+
 # values written before a reset, all different from the reset values
 BEFORE_RESET = {
     regmap.TOKEN_SHARE: 5,
@@ -874,9 +940,14 @@ class FirstCycleAccessTest(RegsTest):
         problems = []
         tree = PortTree(0, base_row=4)
         cases = ((1, 0, False), (12, 2, False), (6, -3, True))
+        aborted = 0
         for index, (cycles, offset, held) in enumerate(cases):
             await start_traffic(env, tree, stall_lane=index % 2)
             env.analysis.write(("reset", "traffic"))
+
+            # a read and a write cut by the reset, whose responses must never come
+            cut = [regs.post(RegAccess(False, regmap.CMD_HEAD)), regs.post(RegAccess(True, regmap.SCRUB_PERIOD, 0x77))]
+            await bench.wait(index + 1)
             _, release, released = bench.schedule_reset(cycles)
             await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
             regs.drive_in_reset = held
@@ -889,6 +960,9 @@ class FirstCycleAccessTest(RegsTest):
             regs.drive_in_reset = False
             env.analysis.write(("reset", "first_cycle_reg"))
             where = f"reset of {cycles} cycles, accesses from cycle {offset:+d} of the release"
+            if any(access.resp not in (0, -2) for access in cut):
+                problems.append(f"{where}: an access sent before the reset answered {[a.resp for a in cut]}")
+            aborted += sum(access.resp == -2 for access in cut)
 
             for access in (read, write):
                 accepted = max(access.addr_done, access.data_done)
@@ -914,6 +988,7 @@ class FirstCycleAccessTest(RegsTest):
                 problems.append(f"{where}: irq high after the reset")
             await regs.write(regmap.SCRUB_PERIOD, 0)
 
+        bench.check(aborted > 0, "no register access was in flight at any of the resets")
         await env.setup()
         await env.install(tree, FLOWS)
         env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
