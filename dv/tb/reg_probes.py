@@ -184,6 +184,7 @@ class RegsEnv(ExtEnv):
         self.export.regs = self.regs
         self.responses = self.bench.add(WriteResponses(self.bench))
         self.release_watch = self.bench.add(ReleaseWatch(self.bench))
+        self.irq_trace = self.bench.add(LevelTrace(self.bench, self.dut.irq))
 
     async def read_all(self, registers=regmap.REGISTERS):
         accesses = [self.regs.post(RegAccess(False, register.offset)) for register in registers]
@@ -211,3 +212,24 @@ class RegsTest(ExtTest):
         super().report(env)
         problems = env.release_watch.problems
         env.bench.check(not problems, f"{len(problems)} problems after a reset: " + "; ".join(problems[:6]))
+
+
+# Every change of a one-bit output, so that its level can be looked up at any past cycle.
+class LevelTrace(Agent):
+    def __init__(self, bench, handle):
+        super().__init__(bench)
+        self.port = Port(handle)
+        self.changes = [(-1, 0)]
+
+    def sample(self):
+        level = self.port.get()
+        if level != self.changes[-1][1]:
+            self.changes.append((self.cycle, level))
+
+    def level_at(self, cycle):
+        level = 0
+        for changed, value in self.changes:
+            if changed > cycle:
+                break
+            level = value
+        return level

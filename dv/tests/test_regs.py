@@ -413,14 +413,20 @@ class InterruptTest(RegsTest):
         entries, _ = await env.read_log()
         bench.check(len(entries) == 2, f"{len(entries)} log entries for one corrected row")
 
+        # irq takes a write to either register in the cycle after it is accepted
+        def follows(access, before, after, what):
+            accepted = max(access.addr_done, access.data_done)
+            seen = (env.irq_trace.level_at(accepted), env.irq_trace.level_at(accepted + 1))
+            if seen != (before, after):
+                problems.append(f"{what}: irq {seen[0]} in the cycle the write was accepted and {seen[1]} in the "
+                                f"next, expected {before} and {after}")
+
         # enables and the irq level
         if await env.irq_level():
             problems.append("irq high with IRQ_ENABLE clear")
         for bit in range(4):
-            await regs.write(regmap.IRQ_ENABLE, 1 << bit)
-            if not await env.irq_level():
-                problems.append(f"irq low with IRQ_STATUS {regmap.IRQ_ALL:#x} and IRQ_ENABLE {1 << bit:#x}")
-        await regs.write(regmap.IRQ_ENABLE, 0)
+            follows(await regs.write(regmap.IRQ_ENABLE, 1 << bit), 0, 1, f"IRQ_ENABLE {1 << bit:#x}")
+            follows(await regs.write(regmap.IRQ_ENABLE, 0), 1, 0, "IRQ_ENABLE 0")
         if await env.irq_level():
             problems.append("irq high once IRQ_ENABLE was cleared")
 
@@ -432,7 +438,7 @@ class InterruptTest(RegsTest):
         left = regmap.IRQ_ALL
         for bit in (2, 0, 3, 1):
             await regs.write(regmap.IRQ_ENABLE, 1 << bit)
-            await regs.write(regmap.IRQ_STATUS, 1 << bit)
+            follows(await regs.write(regmap.IRQ_STATUS, 1 << bit), 1, 0, f"clear of bit {bit}")
             left &= ~(1 << bit)
             expect(await status(), left, f"after a write of {1 << bit:#x}")
             if await env.irq_level():
@@ -466,20 +472,22 @@ class InterruptTest(RegsTest):
                 event = env.responses.cycles(AXI_ID_CPL, expected.written)[0]
                 distance = event - max(clear.addr_done, clear.data_done)
                 outcomes.append((distance, mask, got))
-                if distance >= 0 and got != mask:
-                    problems.append(f"a completion response {distance} cycles after the clear of {mask:#x} "
+                # the bits take the event in the cycle after the response
+                if distance >= -1 and got != mask:
+                    problems.append(f"a completion response {distance:+d} cycles from the clear of {mask:#x} "
                                     f"was lost, IRQ_STATUS bits read {got:#x}")
-                if distance < 0 and got:
+                if distance < -1 and got:
                     problems.append(f"IRQ_STATUS bits {got:#x} still set by a completion response {-distance} "
-                                    f"cycle(s) before the clear was accepted")
+                                    f"cycles before the clear was accepted")
                 await env.wait_commands()
                 await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL)
         kept = sorted({distance for distance, mask, got in outcomes if got == mask})
         self.logger.info("measured: completion responses at these cycles from the clear leave the bit set: %s",
                          kept)
         for mask in (regmap.IRQ_COMPLETION, regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR):
-            if not any(distance == 0 and bits == mask for distance, bits, _ in outcomes):
-                problems.append(f"no completion response fell in the cycle of a clear of {mask:#x}")
+            for near in (-2, -1, 0):
+                if not any(distance == near and bits == mask for distance, bits, _ in outcomes):
+                    problems.append(f"no completion response fell {near:+d} cycles from a clear of {mask:#x}")
 
         await env.drain()
         bench.check(not problems, f"{len(problems)} interrupt problems: " + "; ".join(problems[:10]))
@@ -604,12 +612,13 @@ class ElogWindowTest(RegsTest):
             location = Location.unpack(await regs.read(regmap.ELOG_LOC))
             count = await regs.read(regmap.ELOG_COUNT)
             time = await regs.read(regmap.ELOG_TIME)
-            pop = await regs.write(regmap.ELOG_POP, 0)
+            pop = await regs.write(regmap.ELOG_POP, 0, strb=index & 1)
             entries.append((location, count, time, pop.done_cycle))
             left = await regs.read(regmap.ELOG_STATUS)
             if left & 0x1F != (status & 0x1F) - index - 1:
                 problems.append(f"ELOG_STATUS reads {left:#x} after {index + 1} pops of {status & 0x1F} entries")
-        for name, offset in (("ELOG_LOC", regmap.ELOG_LOC), ("ELOG_POP", regmap.ELOG_POP)):
+        for name, offset in (("ELOG_LOC", regmap.ELOG_LOC), ("ELOG_COUNT", regmap.ELOG_COUNT),
+                             ("ELOG_TIME", regmap.ELOG_TIME), ("ELOG_POP", regmap.ELOG_POP)):
             value = await regs.read(offset)
             if value:
                 problems.append(f"{name} reads {value:#x} with the log empty")
