@@ -85,14 +85,13 @@ module ery_read_back #(
     return column;
   endfunction
 
-  // class of a codeword from its syndrome, as the specification's decode table gives it
+  // class of a codeword from its syndrome. the data columns are every value from 3 to the last
+  // column that is not a power of two, and every check bit's power of two lies below the last
+  // column, so one compare covers all single errors
   function automatic row_class_e syndrome_class(logic parity, logic [15:0] check_sum,
                                                 int unsigned data_w);
-    if (!parity && check_sum == '0) return ROW_CLEAN;
-    if (!parity) return ROW_UNCORRECTABLE;
-    if ((check_sum & (check_sum - 1'b1)) == '0) return ROW_CORRECTABLE;
-    if (32'(check_sum) <= last_column(data_w)) return ROW_CORRECTABLE;
-    return ROW_UNCORRECTABLE;
+    if (!parity) return (check_sum == '0) ? ROW_CLEAN : ROW_UNCORRECTABLE;
+    return (32'(check_sum) <= last_column(data_w)) ? ROW_CORRECTABLE : ROW_UNCORRECTABLE;
   endfunction
 
   function automatic logic is_counter(logic [LEVEL_W-1:0] level);
@@ -634,8 +633,8 @@ module ery_read_back #(
     logic [ENTRIES-1:0] counter_owner;
 
     for (genvar e = 0; e < ENTRIES; e++) begin : g_owner
-      assign exit_owner[e] = entry_valid_q[e] && !entry_filled_q[e]
-          && entry_req_q[e].lane == 1'(lane) && entry_req_q[e].cpl_tag == read_exit[lane].cpl_tag;
+      assign exit_owner[e] = entry_valid_q[e] && entry_req_q[e].lane == 1'(lane)
+          && entry_req_q[e].cpl_tag == read_exit[lane].cpl_tag;
       assign ovf_owner[e] = entry_fill[e] && is_overflow(
           entry_req_q[e].level
       ) && entry_req_q[e].lane == 1'(lane);
@@ -644,8 +643,9 @@ module ery_read_back #(
       ) && entry_req_q[e].lane == 1'(lane);
     end
 
-    exit_finds_its_read :
-    assert property (@(posedge clk) disable iff (!rst_n) read_exit_valid[lane] |-> $onehot(
+    // the exit of an overflow read may come after its entry has been written and freed
+    exit_names_one_read :
+    assert property (@(posedge clk) disable iff (!rst_n) read_exit_valid[lane] |-> $onehot0(
         exit_owner
     ));
 
