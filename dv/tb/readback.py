@@ -217,9 +217,9 @@ class ReadBuffers(Agent):
                 self.fail(f"{where} was rejected with {CmdStatus(expected.status).name} but wrote its buffer")
             return
 
-        # an error response ends the read, so later parts may be left unwritten
+        # every part is written, also after an error response to an earlier one
         offsets = sorted(record.bursts)
-        if not offsets or (not record.error_offsets and offsets != list(range(0, record.size, BURST_BYTES))):
+        if offsets != list(range(0, record.size, BURST_BYTES)):
             self.fail(f"{where} completed with data parts {offsets} written")
         for offset in offsets:
             if offset not in record.responses:
@@ -229,8 +229,6 @@ class ReadBuffers(Agent):
                 self.fail(f"{where}: completion write issued in cycle {expected.issued}, but the data write at "
                           f"offset {offset} was answered only in cycle {cycle}")
         if record.error_offsets:
-            if not set(record.error_offsets) & set(offsets):
-                self.fail(f"{where} completed with BUS_ERROR before the failing part was written")
             self.checked["bus error"] += 1
             return
 

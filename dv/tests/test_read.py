@@ -462,6 +462,7 @@ class ReadBusErrorTest(ReadTest):
             buffers.command(0, READ_LEVEL_MAP, 0, 0, 1, write_error=(0,)),
             buffers.command(0, READ_LEVEL_OVERFLOW, 2, 0, 0, write_error=(1,)),
             buffers.command(0, READ_LEVEL_OVERFLOW, 3, 0, 1, write_error=(0,)),
+            buffers.command(0, READ_LEVEL_OVERFLOW, 4, 0, 0, write_error=(0, 1)),
         ]
         good = []
         for record in failing:
