@@ -37,6 +37,11 @@ module ery_overflow #(
   localparam int unsigned CW_GROUPS = (CW_W + GROUP_W - 1) / GROUP_W;
   localparam int unsigned DATA_GROUPS = (DATA_W + GROUP_W - 1) / GROUP_W;
 
+  // the lowest failing entry is found within groups of 16 entries, then among the groups
+  localparam int unsigned FAIL_GROUP_W = (ENTRIES < 16) ? ENTRIES : 16;
+  localparam int unsigned FAIL_GROUPS = (ENTRIES + FAIL_GROUP_W - 1) / FAIL_GROUP_W;
+  localparam int unsigned FAIL_INDEX_W = ery_pkg::clog2_min1(FAIL_GROUP_W);
+
   // key pipeline: group compare, entry reduce, table reduce
   localparam int unsigned KEY_STAGES = 3;
 
@@ -94,6 +99,9 @@ module ery_overflow #(
   logic read_token;
   logic scrub_read;
   logic [INDEX_W-1:0] read_index;
+  ery_pkg::scrub_rd_t admit_scrub;
+  logic [ROW_W-1:0] admit_row;
+  logic [ENTRIES-1:0] read_select_q;
 
   logic [KEY_W-1:0] mask_q;
   logic [CW_W-1:0] table_q[ENTRIES];
@@ -121,14 +129,19 @@ module ery_overflow #(
   logic hit_b_q;
   logic [FLOW_W-1:0] flow_or_q;
   logic [FLOW_W-1:0] flow_and_q;
-  logic [ENTRIES-1:0] failed_q;
-  logic [ENTRIES-1:0] bad_b_q;
+  logic [FAIL_GROUPS-1:0] group_failed;
+  logic [FAIL_GROUPS-1:0][FAIL_INDEX_W-1:0] group_first;
+  logic [FAIL_GROUPS-1:0] group_first_bad;
+  logic [FAIL_GROUPS-1:0] group_failed_q;
+  logic [FAIL_GROUPS-1:0][FAIL_INDEX_W-1:0] group_first_q;
+  logic [FAIL_GROUPS-1:0] group_first_bad_q;
 
-  logic [ENTRIES-1:0] first_failed;
   logic [INDEX_W-1:0] failed_index;
+  logic failed_bad;
   tree_res_t res_next;
   tree_res_t res_pipe[RESULT_DELAY-KEY_STAGES+1];
 
+  logic [CW_W-1:0] selected;
   logic [CW_W-1:0] capture_q;
   logic [ery_pkg::CPL_TAG_W-1:0] read_tag_q;
   logic scrub_s1_q;
@@ -176,6 +189,16 @@ module ery_overflow #(
       && (token.level == ery_pkg::READ_LEVEL_OVERFLOW) && (read_arg.lane == 1'(LANE));
   assign scrub_read = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD);
   assign read_index = INDEX_W'(scrub_read ? scrub.row : token.row);
+
+  // the read row is decoded one slot ahead, so the 700-bit multiplexer starts from a one-hot register
+  assign admit_scrub = ery_pkg::slot_scrub_rd(admit_slot_i);
+  assign admit_row = (admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD) ? admit_scrub.row : admit_token.row;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      read_select_q[entry] <= (admit_row == ROW_W'(entry));
+    end
+  end
 
   // mask side fifo
   // the mask is popped one slot ahead of the write, so the table write starts from a register
@@ -291,22 +314,38 @@ module ery_overflow #(
     end
   end
 
+  always_comb begin
+    for (int group = 0; group < FAIL_GROUPS; group++) begin
+      group_failed[group] = 1'b0;
+      group_first[group] = '0;
+      group_first_bad[group] = 1'b0;
+      for (int index = FAIL_GROUP_W - 1; index >= 0; index--) begin
+        if (group * FAIL_GROUP_W + index < ENTRIES && failed[group*FAIL_GROUP_W+index]) begin
+          group_failed[group] = 1'b1;
+          group_first[group] = FAIL_INDEX_W'(index);
+          group_first_bad[group] = bad_a_q[group*FAIL_GROUP_W+index];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     hit_b_q <= |hit;
     flow_or_q <= flow_or;
     flow_and_q <= flow_and;
-    failed_q <= failed;
-    bad_b_q <= bad_a_q;
+    group_failed_q <= group_failed;
+    group_first_q <= group_first;
+    group_first_bad_q <= group_first_bad;
   end
 
   // table reduce
-  assign first_failed = failed_q & ~(failed_q - 1'b1);
-
   always_comb begin
     failed_index = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (first_failed[entry]) begin
-        failed_index = failed_index | INDEX_W'(entry);
+    failed_bad   = 1'b0;
+    for (int group = FAIL_GROUPS - 1; group >= 0; group--) begin
+      if (group_failed_q[group]) begin
+        failed_index = INDEX_W'(group * FAIL_GROUP_W) | INDEX_W'(group_first_q[group]);
+        failed_bad   = group_first_bad_q[group];
       end
     end
   end
@@ -317,10 +356,10 @@ module ery_overflow #(
       res_next.hit = hit_b_q;
       res_next.flow = flow_or_q;
       res_next.conflict = hit_b_q && (flow_or_q != flow_and_q);
-      res_next.ecc_err = |failed_q;
+      res_next.ecc_err = |group_failed_q;
       res_next.err_level = ery_pkg::READ_LEVEL_OVERFLOW;
       res_next.err_row = ROW_W'(failed_index);
-      res_next.err_uncorrectable = |(first_failed & bad_b_q);
+      res_next.err_uncorrectable = failed_bad;
     end
   end
 
@@ -347,9 +386,16 @@ module ery_overflow #(
 
   // read mux
   // scrub reads and read tokens are slots, so they share one mux
+  always_comb begin
+    selected = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      selected = selected | (read_select_q[entry] ? table_q[entry] : '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (scrub_read || read_token) begin
-      capture_q <= table_q[read_index];
+      capture_q <= selected;
     end
     if (read_token) begin
       read_tag_q <= token.cpl_tag;
@@ -490,7 +536,6 @@ module ery_overflow #(
   assign unused_overflow = ^{
     admit_token.tree,
     admit_token.level,
-    admit_token.row,
     admit_token.slot,
     admit_token.data,
     admit_token.cpl_tag,
@@ -503,6 +548,11 @@ module ery_overflow #(
     token.last,
     token.batch_len,
     read_arg.flow,
+    admit_scrub.found,
+    admit_scrub.tree,
+    admit_scrub.level,
+    admit_scrub.slot,
+    admit_scrub.codeword,
     scrub.found,
     scrub.tree,
     scrub.level,
