@@ -119,10 +119,20 @@ module ery_pce_top #(
   logic tok_space;
   logic tok_commit;
   logic tok_rollback;
+  logic mask_push;
+  logic [ery_pkg::KEY_W-1:0] mask_data;
+  logic mask_space;
+  logic read_req_valid;
+  logic read_req_ready;
+  ery_pkg::read_req_t read_req;
+  logic read_done_valid;
+  logic [ery_pkg::CPL_TAG_W-1:0] read_done_tag;
+  logic read_done_error;
 
   logic [LANES-1:0] init_done;
   logic all_init_done;
   logic [LANES-1:0] lane_tok_space;
+  logic [LANES-1:0] lane_mask_space;
   logic [LANES-1:0] release_valid;
   ery_pkg::token_exit_t [LANES-1:0] release_token;
   logic [ery_pkg::MAX_TREES_C-1:0] live_mask[LANES];
@@ -161,6 +171,14 @@ module ery_pce_top #(
   logic [LANES-1:0] scrub_corrected;
   logic [LANES-1:0] stats_event_valid;
   ery_pkg::elog_loc_t [LANES-1:0] stats_event_loc;
+  logic [LANES-1:0] counter_read_valid;
+  ery_pkg::counter_read_t [LANES-1:0] counter_read;
+  logic [LANES-1:0] read_exit_valid;
+  ery_pkg::token_exit_t [LANES-1:0] read_exit;
+  logic [LANES-1:0] ovf_read_valid;
+  ery_pkg::ovf_read_t [LANES-1:0] ovf_read;
+  logic read_event_valid;
+  ery_pkg::elog_loc_t read_event_loc;
 
   logic [LANES-1:0] sweep_req_valid;
   logic [LANES-1:0] sweep_req_ready;
@@ -316,24 +334,30 @@ module ery_pce_top #(
   ery_cmd_parse #(
       .CFG(CFG)
   ) u_cmd_parse (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .inject_en    (reg_cfg.inject_en),
-      .cmd_valid    (cmd_valid),
-      .cmd_ready    (cmd_ready),
-      .cmd_data     (cmd_data),
-      .cmd_index    (cmd_index),
-      .cmd_bus_error(cmd_bus_error),
-      .barrier_done (barrier_done),
-      .tok_push     (tok_push),
-      .tok_token    (tok_token),
-      .tok_space    (tok_space),
-      .tok_commit   (tok_commit),
-      .tok_rollback (tok_rollback),
-      .cpl_valid    (cpl_valid),
-      .cpl_ready    (cpl_ready),
-      .cpl_data     (cpl_data),
-      .idle         (parse_idle)
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .inject_en     (reg_cfg.inject_en),
+      .cmd_valid     (cmd_valid),
+      .cmd_ready     (cmd_ready),
+      .cmd_data      (cmd_data),
+      .cmd_index     (cmd_index),
+      .cmd_bus_error (cmd_bus_error),
+      .barrier_done  (barrier_done),
+      .tok_push      (tok_push),
+      .tok_token     (tok_token),
+      .tok_space     (tok_space),
+      .tok_commit    (tok_commit),
+      .tok_rollback  (tok_rollback),
+      .mask_push     (mask_push),
+      .mask_data     (mask_data),
+      .mask_space    (mask_space),
+      .read_req_valid(read_req_valid),
+      .read_req_ready(read_req_ready),
+      .read_req      (read_req),
+      .cpl_valid     (cpl_valid),
+      .cpl_ready     (cpl_ready),
+      .cpl_data      (cpl_data),
+      .idle          (parse_idle)
   );
 
   // completions
@@ -351,6 +375,9 @@ module ery_pce_top #(
       .release_i        (release_token),
       .flush_done_valid (flush_done_valid),
       .flush_done_counts(flush_done_counts),
+      .read_done_valid  (read_done_valid),
+      .read_done_tag    (read_done_tag),
+      .read_done_error  (read_done_error),
       .barrier_done     (barrier_done),
       .m_axi_awid       (client_aw[CLIENT_CPL].id),
       .m_axi_awaddr     (client_aw[CLIENT_CPL].addr),
@@ -380,12 +407,36 @@ module ery_pce_top #(
       .idle             (cpl_idle)
   );
 
-  // read-back data is not built, so its client never writes
-  assign client_aw[CLIENT_READ] = '0;
-  assign client_awvalid[CLIENT_READ] = 1'b0;
-  assign client_w[CLIENT_READ] = '0;
-  assign client_wvalid[CLIENT_READ] = 1'b0;
-  assign client_bready[CLIENT_READ] = 1'b1;
+  // read-back
+  ery_read_back #(
+      .CFG(CFG)
+  ) u_read_back (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .read_req_valid    (read_req_valid),
+      .read_req_ready    (read_req_ready),
+      .read_req          (read_req),
+      .read_exit_valid   (read_exit_valid),
+      .read_exit         (read_exit),
+      .ovf_read_valid    (ovf_read_valid),
+      .ovf_read          (ovf_read),
+      .counter_read_valid(counter_read_valid),
+      .counter_read      (counter_read),
+      .m_aw              (client_aw[CLIENT_READ]),
+      .m_awvalid         (client_awvalid[CLIENT_READ]),
+      .m_awready         (client_awready[CLIENT_READ]),
+      .m_w               (client_w[CLIENT_READ]),
+      .m_wvalid          (client_wvalid[CLIENT_READ]),
+      .m_wready          (client_wready[CLIENT_READ]),
+      .m_b               (client_b),
+      .m_bvalid          (client_bvalid[CLIENT_READ]),
+      .m_bready          (client_bready[CLIENT_READ]),
+      .read_done_valid   (read_done_valid),
+      .read_done_tag     (read_done_tag),
+      .read_done_error   (read_done_error),
+      .err_valid         (read_event_valid),
+      .err_loc           (read_event_loc)
+  );
 
   // statistics export
   ery_export #(
@@ -474,8 +525,8 @@ module ery_pce_top #(
   ) u_err_log (
       .clk        (clk),
       .rst_n      (rst_n_sync),
-      .event_valid({1'b0, stats_event_valid, scrub_event_valid, lookup_event_valid}),
-      .event_loc  ({ery_pkg::elog_loc_t'('0), stats_event_loc, scrub_event_loc, lookup_event_loc}),
+      .event_valid({read_event_valid, stats_event_valid, scrub_event_valid, lookup_event_valid}),
+      .event_loc  ({read_event_loc, stats_event_loc, scrub_event_loc, lookup_event_loc}),
       .corrected  (scrub_corrected),
       .timestamp  (timestamp_q),
       .pop        (elog_pop),
@@ -484,8 +535,10 @@ module ery_pce_top #(
 
   // token fifo pair
   // the parser sees space only when both fifos have it, so every token lands in both lanes in
-  // the same cycle, and commit and rollback act on both together
+  // the same cycle, and commit and rollback act on both together. the mask fifos of overflow
+  // writes follow the token fifos in the same way.
   assign tok_space = &lane_tok_space;
+  assign mask_space = &lane_mask_space;
 
   // lane ports
   assign key_tvalid = {s1_key_tvalid, s0_key_tvalid};
@@ -498,16 +551,19 @@ module ery_pce_top #(
   assign m1_res_tdata = res_tdata[1];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic            tok_valid;
-    ery_pkg::token_t tok_head;
-    logic            tok_pop;
-    ery_pkg::slot_t  lane_slot;
-    logic            res_credit_return;
-    logic            phase;
-    logic            scrub_valid;
-    logic            scrub_urgent;
-    ery_pkg::slot_t  scrub_slot;
-    logic            scrub_ready;
+    logic                                 tok_valid;
+    ery_pkg::token_t                      tok_head;
+    logic                                 tok_pop;
+    ery_pkg::slot_t                       lane_slot;
+    logic                                 res_credit_return;
+    logic                                 phase;
+    logic                                 scrub_valid;
+    logic                                 scrub_urgent;
+    ery_pkg::slot_t                       scrub_slot;
+    logic                                 scrub_ready;
+    logic                                 mask_valid;
+    logic            [ery_pkg::KEY_W-1:0] mask_head;
+    logic                                 mask_pop;
 
     // tokens
     ery_token_fifo #(
@@ -523,6 +579,22 @@ module ery_pce_top #(
         .head_valid(tok_valid),
         .head      (tok_head),
         .pop       (tok_pop)
+    );
+
+    // overflow masks
+    ery_ovf_mask_fifo #(
+        .CFG(CFG)
+    ) u_masks (
+        .clk       (clk),
+        .rst_n     (rst_n_sync),
+        .push_valid(mask_push),
+        .push_mask (mask_data),
+        .push_ready(lane_mask_space[lane]),
+        .commit    (tok_commit),
+        .rollback  (tok_rollback),
+        .head_valid(mask_valid),
+        .head      (mask_head),
+        .pop       (mask_pop)
     );
 
     // admission
@@ -568,6 +640,13 @@ module ery_pce_top #(
         .res_credit_return (res_credit_return),
         .release_valid     (release_valid[lane]),
         .release_o         (release_token[lane]),
+        .read_exit_valid   (read_exit_valid[lane]),
+        .read_exit_o       (read_exit[lane]),
+        .ovf_mask_valid    (mask_valid),
+        .ovf_mask          (mask_head),
+        .ovf_mask_pop      (mask_pop),
+        .ovf_read_valid    (ovf_read_valid[lane]),
+        .ovf_read_o        (ovf_read[lane]),
         .live_mask_o       (live_mask[lane]),
         .events_o          (lane_events[lane]),
         .scrub_period      (reg_cfg.scrub_period),
@@ -589,25 +668,27 @@ module ery_pce_top #(
         .CFG (CFG),
         .LANE(lane)
     ) u_stats (
-        .clk            (clk),
-        .rst_n          (rst_n_sync),
-        .phase_i        (phase),
-        .timestamp_i    (timestamp_q),
-        .stats_op_i     (stats_op[lane]),
-        .init_done      (stats_init_done[lane]),
-        .sweep_req_valid(sweep_req_valid[lane]),
-        .sweep_req_ready(sweep_req_ready[lane]),
-        .sweep_req      (sweep_req[lane]),
-        .sweep_rsp_valid(sweep_rsp_valid[lane]),
-        .sweep_rsp      (sweep_rsp[lane]),
-        .flush_busy     (flush_busy[lane]),
-        .flush_flow     (flush_flow[lane]),
-        .flush_gap_req  (flush_gap_req[lane]),
-        .flush_gap_bank (flush_gap_bank[lane]),
-        .flush_rsp_valid(flush_rsp_valid[lane]),
-        .flush_rsp      (flush_rsp[lane]),
-        .err_valid      (stats_event_valid[lane]),
-        .err_loc        (stats_event_loc[lane])
+        .clk               (clk),
+        .rst_n             (rst_n_sync),
+        .phase_i           (phase),
+        .timestamp_i       (timestamp_q),
+        .stats_op_i        (stats_op[lane]),
+        .init_done         (stats_init_done[lane]),
+        .sweep_req_valid   (sweep_req_valid[lane]),
+        .sweep_req_ready   (sweep_req_ready[lane]),
+        .sweep_req         (sweep_req[lane]),
+        .sweep_rsp_valid   (sweep_rsp_valid[lane]),
+        .sweep_rsp         (sweep_rsp[lane]),
+        .flush_busy        (flush_busy[lane]),
+        .flush_flow        (flush_flow[lane]),
+        .flush_gap_req     (flush_gap_req[lane]),
+        .flush_gap_bank    (flush_gap_bank[lane]),
+        .flush_rsp_valid   (flush_rsp_valid[lane]),
+        .flush_rsp         (flush_rsp[lane]),
+        .err_valid         (stats_event_valid[lane]),
+        .err_loc           (stats_event_loc[lane]),
+        .counter_read_valid(counter_read_valid[lane]),
+        .counter_read      (counter_read[lane])
     );
   end
 
@@ -636,6 +717,10 @@ module ery_pce_top #(
 `ifndef SYNTHESIS
   tokens_enter_both_lanes :
   assert property (@(posedge clk) disable iff (!rst_n_sync) tok_push |-> &lane_tok_space);
+
+  masks_enter_both_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      mask_push |-> tok_push && &lane_mask_space && &lane_tok_space);
 
   lanes_initialize_together :
   assert property (@(posedge clk) disable iff (!rst_n_sync) init_done[0] == init_done[1]);
