@@ -55,6 +55,8 @@ class ReadExpect:
     data: bytes
     row_class: int
     event: Optional[Location]
+    # the image once a scrub has corrected a single error in the lane, else None
+    scrubbed: Optional[bytes] = None
 
     def problems(self, data):
         if len(data) != len(self.data):
@@ -97,9 +99,12 @@ def expect_read(state, token):
 
     found = row_class(code, codeword)
     event = None
+    scrubbed = None
     if found != CLASS_CLEAN:
         event = Location(SOURCE_READ, int(found == CLASS_UNCORRECTABLE), lane, tree, level, slot, token.row)
-    return ReadExpect(level, lane, image(read_size(level), codeword, found), found, event)
+    if found == CLASS_CORRECTABLE:
+        scrubbed = image(read_size(level), code.encode(code.decode(codeword).data), CLASS_CLEAN)
+    return ReadExpect(level, lane, image(read_size(level), codeword, found), found, event, scrubbed)
 
 
 @dataclass(frozen=True)

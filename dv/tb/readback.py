@@ -64,8 +64,10 @@ class ReadBuffers(Agent):
         self.events = Counter()
         self.checked = Counter()
         self.counter_reads = []
-        self.problems = []
         self.results = [[], []]
+        # with the scrubber on, a row with a single error may read corrected, and from then on only so
+        self.scrubbing = False
+        self.scrubbed = set()
 
         mem = env.mem
         mem.burst_hooks.append(self._burst)
@@ -108,6 +110,7 @@ class ReadBuffers(Agent):
             if not record.done:
                 record.done = record.abandoned = True
         self.by_buffer.clear()
+        self.scrubbed.clear()
         self.counter_reads.clear()
         for kept in self.results:
             kept.clear()
@@ -241,9 +244,17 @@ class ReadBuffers(Agent):
             self.counter_reads.append(record)
             return
         answer = expect_read(model.state_at(expected.position, record.lane), token)
+        row = (record.lane, token.tree, token.level, token.row, token.slot, answer.data)
+        if self.scrubbing and answer.scrubbed is not None and record.data == answer.scrubbed:
+            self.scrubbed.add(row)
+            self.checked["scrubbed"] += 1
+            return
         problems = answer.problems(record.data)
         if problems:
             self.fail(f"{where} at token {expected.position}: " + "; ".join(problems))
+        if row in self.scrubbed:
+            self.fail(f"{where} at token {expected.position}: the single error is back after a read found the "
+                      f"row corrected in this lane")
         if answer.event is not None:
             self.events[answer.event] += 1
         self.checked[record.level] += 1

@@ -48,9 +48,10 @@ class ReadTest(ExtTest):
         self.logger.info("reads checked by kind: %s", buffers.summary())
 
     # the log must hold exactly the read-back events that the model gives, with their repeat counts
-    async def check_read_log(self, env, expected):
+    async def check_read_log(self, env, expected, others=False):
         entries, dropped = await env.read_log()
-        held = {entry.location: entry.count for entry in entries}
+        held = {entry.location: entry.count for entry in entries
+                if not others or entry.location.source == SOURCE_READ}
         problems = [f"{dropped} events dropped"] if dropped else []
         for location, events in expected.items():
             if location not in held:
@@ -326,6 +327,53 @@ class ReadErrorTest(ReadTest):
             env.bench.check(status == found, f"{record.name()}: status word {status:#x}, planted class {found}")
         for location in self.buffers.events:
             env.bench.check(location.source == SOURCE_READ, f"read-back event {location}")
+
+
+@pyuvm.test()
+class ReadScrubTest(ReadTest):
+    """Reads of rows with a single error while the scrubber corrects them: each read returns the planted
+    codeword with its event or the corrected one, never the planted one again in that lane, and the
+    reads leave the scrubber's corrections and counts alone."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed + 41)
+        buffers = await self.begin(env, inject=True)
+        buffers.scrubbing = True
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=0.5)
+
+        quiet = 2
+        rule = Rule(901, Key(src_port=0x2345), Lengths(src_port=16))
+        split = Node(NodeKind.SPLIT_LEAF, 9, 0x7FFF, 12)
+        places = [(quiet, 1, 1, 0), (quiet, READ_LEVEL_LEAF, 9, 3)]
+        await env.load([node_write(quiet, 1, 1, split, inject=[30]), slot_write(quiet, 9, 3, rule, inject=[200])])
+        for index in range(70):
+            if index == 12:
+                await env.set_scrub(6)
+            place = rng.choice(places)
+            buffers.command(*place, rng.randrange(2))
+            await bench.wait(rng.randrange(10, 60))
+        await env.set_scrub(0)
+        await env.wait_commands()
+        await bench.wait(200)
+
+        last = [buffers.command(*place, lane) for place in places for lane in (0, 1)]
+        await env.wait_commands()
+        await bench.wait(100)
+        for record in last:
+            _, status = split_image(record.data)
+            bench.check(status == 0, f"{record.name()}: status word {status:#x} after the scrubber ran")
+        self.logger.info("reads checked by kind: %s", buffers.summary())
+        bench.check(buffers.checked["scrubbed"] >= 4 and sum(buffers.events.values()) >= 8,
+                    f"reads that found the rows with and without the error: {buffers.summary()}")
+        corrected, _ = await env.ecc_counts()
+        bench.check(corrected == 4, f"ECC_CORRECTED reads {corrected}, two rows in two lanes")
+        await self.check_read_log(env, buffers.events, others=True)
+        await self.finish(env)
 
 
 @pyuvm.test()
