@@ -243,7 +243,7 @@ Both banks share one pipeline, which carries the bank with each operation.
    * - Cycle
      - Work
    * - t
-     - select the slot's operation, a waiting flush clear or a sweep request
+     - select the slot's operation, a waiting flush clear, a waiting counter read or a sweep request
    * - t+1
      - bank read
    * - t+2
@@ -255,7 +255,7 @@ Both banks share one pipeline, which carries the bank with each operation.
    * - t+5
      - carry select for the upper half, saturation, error bit, check bits
    * - t+6
-     - bank write, sweep response
+     - bank write, sweep response, counter read data
    * - t+6, t+7
      - for the second clear of a flush, sum of the two banks, response at t+8
 
@@ -272,6 +272,18 @@ counts to the flush and restarting the row with its own increment, so hits behin
 the next use. While the second clear waits, the unit asks the export unit for a gap in that bank, and
 the clear has priority over the sweep in it.
 
+A counter read is handled like a flush that clears nothing. It reads its own bank in its slot and the
+other bank later, and it writes no row, so it is not a forwarding source. The second bank is served by
+the next operation on the read's flow in that bank, whose value before its own change the read takes,
+or by an idle read phase, which a waiting second clear takes first and the sweep only after the read.
+Each read holds one of four entries (as many as the read-back unit has) with its flow, waiting bank,
+completion tag and the two codewords, and an operation serves every waiting entry of its bank and flow
+at once. A read admitted while a flush of its flow waits for its second clear must see the cleared
+row, so its entry is marked and the operation that carries that clear returns zero to it. The value
+comes out at t+6 as the raw codeword captured at t+2, or when it was forwarded as the forwarded counts
+encoded again, and the two banks leave together once both are in. A waiting read asks for a gap through
+the same request as a waiting second clear.
+
 Each bank is built from parts of up to 2,048 rows (32 parts at full size), and a row is read or written
 only in the part that holds it. After reset the unit writes the all-zero codeword into every part of
 both banks at once, one row per cycle, and then sets its ``init_done``, which admission waits for. The
@@ -287,7 +299,7 @@ Statistics export
                                        +--------- sweep reads -------------+     |
      admission <------------------------------- gap requests --------------------+
      completion writer --+
-     read-back (later) --+--> write arbiter --> AXI4 write channel
+     read-back ----------+--> write arbiter --> AXI4 write channel
      export records -----+
 
 One export unit (``ery_export``) serves both lanes. The sweep asks each lane's statistics unit for the
@@ -319,10 +331,28 @@ statistics delay to reach it, so at N = 8 and M = 2 a flow takes 32 cycles at th
 the delay (21 cycles) is shorter than the 32 cycles between opportunities of one parity, and 64 cycles
 at the full size, where it is 42.
 
-The completion writer, read-back (not built) and the export unit share the AXI4 write channel through a
+The completion writer, read-back and the export unit share the AXI4 write channel through a
 round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data
 beat, the address and data are registered on the way out, and responses return to their client by ID
 with ``bready`` held high, because every client reserves room for its responses before it issues.
+
+Read-back
+---------
+
+The read-back unit (``ery_read_back``) has four entries. The parser takes one with each read it
+pushes, holding the read's fields and buffer address, and the entry is found again by the read's
+completion tag when its data arrives: from the named lane's read exit for tables and the tree map, from
+the overflow table's capture for an overflow entry, or from the statistics unit for counters. The exit
+of an overflow or counter read is ignored. Filled entries are written in round-robin order, one at a
+time. The unit copies the entry into a write buffer, registers the syndromes of the row's SECDED code in
+the next cycle, because the 700-bit overflow code takes most of a cycle, and forms the status word and
+the error-log events in the cycle after. A syndrome is correctable when the parity is odd and the check
+sum is at most the highest data column of the code. Every check bit's power of two lies below that
+column, so one compare replaces a search of the columns.
+
+Each burst's address is loaded with its first data beat, and a queue of the issued bursts names the
+entry of each write response, since responses of one ID return in order. The entry is freed at the
+response of its last burst, in the cycle in which the completion writer is told the read is done.
 
 Command processor
 -----------------

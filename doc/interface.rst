@@ -8,9 +8,6 @@ The block fetches them through a 256-bit AXI4 master, turns each accepted comman
 that travels both lanes between the keys, and writes a completion for every command back to host memory.
 Configuration, counters and interrupts sit behind an AXI4-Lite slave.
 
-Every rule in this document is stated for the complete block. The present build leaves some units out,
-and the section `Features absent from this build`_ lists how it answers in their place.
-
 Configuration
 -------------
 
@@ -1213,6 +1210,15 @@ the update, and the event is logged as correctable. A statistics event is logged
 by an earlier operation on the same flow takes that operation's result instead of the row it read, and
 its read is neither checked nor logged, because the rewrite replaces the row.
 
+A counter read (READ of level 13) takes the flow's row in both banks of the named lane through the same
+pipeline and changes neither. It counts every hit of a key ahead of the read token in that lane and
+none of a key behind it, and a read behind a flush of the flow sees the rows as the flush left them. A
+row that an earlier operation is still rewriting is returned as that operation's result, encoded again,
+so it is always clean. A row taken from the bank is returned as stored, errors included, and is not
+corrected or logged by the statistics unit. The read-back unit classifies it and logs the read-back
+event. While keys of other flows take every read phase of the second bank, the read waits for a gap in
+that bank as a flush's second clear does.
+
 A flow index can be reused once its old counts are out. The host deletes the flow's rules and then issues
 a flow flush. The flush completion carries every count of the flow not yet exported, summed over both
 lanes, including any deltas the sweep had already read for the flow but not written.
@@ -1279,6 +1285,11 @@ failing row of the key, which is the lowest live tree with an error, and within 
 walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
 tree has one, as the lowest failing entry, and it is uncorrectable only when that entry is marked bad.
 Otherwise its index goes to the scrubber as the hint of a correctable row.
+
+A read-back event names the row that a read returned with its class, in the named lane, with tree 0 for
+counters and overflow entries. A counter read gives one event per failing bank, with the bank as slot
+and the flow index as row, bank 0 first and bank 1 in the next cycle. The events reach the log before
+the read's data write is issued, and a tree-map read logs none.
 
 The log takes every event of every cycle, up to a lookup, a scrub and a statistics event from each lane
 and a read-back event. An event reaches the log in the cycle in which its source presents it at the
@@ -1617,11 +1628,15 @@ Use of the AXI4 master
 Command fetches are INCR bursts of up to eight commands (16 beats) that never leave an aligned group of
 eight entries, so they never cross 512 bytes. Up to 128 fetched commands may be outstanding or buffered.
 Read-back data is written as two-beat bursts of 32 bytes per beat with every strobe set, and export
-records and completions as single beats. The first ``wvalid`` of a write is raised no later than its
-``awvalid`` and never waits for ``awready``. Each function uses its own ID, so responses of one function
-return in order and no order holds between functions. ``rready`` and ``bready`` are high in every cycle
-from the one after the internal reset is released, because the block reserves room for every response
-when it issues the request.
+records and completions as single beats. A read writes one burst at its buffer address, or for an
+overflow entry two bursts, at the buffer address and 64 bytes above it. Both bursts are written even when
+the first receives an error response. The read completes after the response of its last burst, with
+BUS_ERROR when any of its responses had bit 1 set. Four reads can be outstanding from the parser to their
+completion, and a later READ waits in the parser until one of them completes. The first ``wvalid`` of a
+write is raised no later than its ``awvalid`` and never waits for ``awready``. Each function uses its own
+ID, so responses of one function return in order and no order holds between functions. ``rready`` and
+``bready`` are high in every cycle from the one after the internal reset is released, because the block
+reserves room for every response when it issues the request.
 
 The write channel carries one burst at a time. A burst's address and all of its data beats leave before
 the next burst's address, and completions, read-back data and export records take turns in round-robin
@@ -1966,14 +1981,3 @@ flow's four banks in different cycles.
 The counter pipeline of the RTL has the form of the passing t+5 run. It reads at t, adds at t+3 and t+4
 and writes at t+5, and it forwards the writes of the two earlier operations of its bank that are still in
 flight, the younger first.
-
-Features absent from this build
--------------------------------
-
-The present build contains both lanes end to end, node, rule-slot and tree-map writes, fences, flow
-flushes, batches, NOP, initialization, SECDED on every row written, the lookup-path check, scrubbing, the
-error log, the flow counters, the export sweep, the overflow table and overflow writes. It answers in place of the rest as
-follows.
-
-* Read-back is absent, so the error log never records a read-back event (source 2) and the AXI4 master
-  never writes with ID 2.
