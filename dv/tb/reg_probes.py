@@ -12,11 +12,19 @@ RESPONSE_READY = ("m_axi_bready", "m_axi_rready")
 # A register master that keeps one read and one write in flight at once, so that both can start in the
 # same cycle. With `drive_in_reset` an access whose start cycle falls inside a reset is presented
 # during the reset, and the port must leave it unanswered until the logic behind it is out of reset.
+# A register master that keeps one read and one write in flight at once, so that both can start in the
+# same cycle. With `drive_in_reset` an access whose start cycle falls inside a reset is presented
+# during the reset, and the port must leave it unanswered until the logic behind it is out of reset.
+# An access may carry `aw_delay` and `w_delay`, the cycles after its issue before its address or data is
+# presented, and `hold`, the cycles that bready or rready stay low once its response is valid.
 class DualRegMaster(RegMaster):
     def __init__(self, bench):
         super().__init__(bench)
         self.waiting = {True: deque(), False: deque()}
         self.active = {True: None, False: None}
+        self.first_valid = {True: -1, False: -1}
+        self.shown = {True: None, False: None}
+        self.ready_level = {True: 1, False: 1}
         self.drive_in_reset = False
 
     def post(self, access):
@@ -34,26 +42,35 @@ class DualRegMaster(RegMaster):
                 aborted.append(self.active[write])
             self.waiting[write].clear()
             self.active[write] = None
+            self.first_valid[write] = -1
             for access in aborted:
                 access.resp = -2
                 access.done.set()
+
+    def _ready(self, write):
+        access = self.active[write]
+        hold = getattr(access, "hold", 0) if access is not None else 0
+        first = self.first_valid[write]
+        return int(not hold or (first >= 0 and self.cycle >= first + hold))
 
     def drive(self):
         for write in (True, False):
             queue = self.waiting[write]
             if self.active[write] is None and queue and queue[0].start <= self.cycle:
                 self.active[write] = queue.popleft()
+                self.first_valid[write] = -1
         presented = not self.bench.in_reset or self.drive_in_reset
 
         write = self.active[True] if presented else None
         if write is not None:
             if write.issued < 0:
                 write.issued = self.cycle
+            age = self.cycle - write.issued
             self.awaddr.set(write.addr)
             self.wdata.set(write.data)
             self.wstrb.set(write.strb)
-            self.awvalid.set(int(write.addr_done < 0))
-            self.wvalid.set(int(write.data_done < 0))
+            self.awvalid.set(int(write.addr_done < 0 and age >= getattr(write, "aw_delay", 0)))
+            self.wvalid.set(int(write.data_done < 0 and age >= getattr(write, "w_delay", 0)))
         else:
             self.awvalid.set(0)
             self.wvalid.set(0)
@@ -67,6 +84,33 @@ class DualRegMaster(RegMaster):
         else:
             self.arvalid.set(0)
 
+        for write, port in ((True, self.bready), (False, self.rready)):
+            self.ready_level[write] = self._ready(write)
+            port.set(self.ready_level[write])
+
+    def _response(self, write, valid, payload):
+        access = self.active[write]
+        kind = "write" if write else "read"
+        if access is None:
+            if valid:
+                self.fail(f"{kind} response with no {kind} outstanding")
+            return
+        if self.first_valid[write] >= 0 and payload != self.shown[write]:
+            if not valid:
+                self.fail(f"{kind} response valid dropped before its ready")
+            self.fail(f"{kind} response changed from {self.shown[write]} to {payload} while held")
+        if not valid:
+            return
+        if self.first_valid[write] < 0:
+            self.first_valid[write] = self.cycle
+            self.shown[write] = payload
+        if self.ready_level[write]:
+            access.resp = payload[0]
+            if not write:
+                access.data = payload[1]
+            self.active[write] = None
+            self._finish(access)
+
     def sample(self):
         awready, wready, arready = self.awready.get(), self.wready.get(), self.arready.get()
         bvalid, rvalid = self.bvalid.get(), self.rvalid.get()
@@ -78,32 +122,20 @@ class DualRegMaster(RegMaster):
 
         write = self.active[True]
         if write is not None:
-            if write.addr_done < 0 and awready:
+            if write.addr_done < 0 and awready and self.awvalid.last:
                 write.addr_done = self.cycle
-            if write.data_done < 0 and wready:
+            if write.data_done < 0 and wready and self.wvalid.last:
                 write.data_done = self.cycle
-            if bvalid:
-                if write.addr_done < 0 or write.data_done < 0:
-                    self.fail("write response before address and data were accepted")
-                write.resp = self.bresp.get()
-                self.active[True] = None
-                self._finish(write)
-        elif bvalid:
-            self.fail("write response with no write outstanding")
+            if bvalid and (write.addr_done < 0 or write.data_done < 0):
+                self.fail("write response before address and data were accepted")
+        self._response(True, bvalid, (self.bresp.get(),) if bvalid else None)
 
         read = self.active[False]
-        if read is not None:
-            if read.addr_done < 0 and arready:
-                read.addr_done = self.cycle
-            if rvalid:
-                if read.addr_done < 0:
-                    self.fail("read response before the address was accepted")
-                read.resp = self.rresp.get()
-                read.data = self.rdata.get()
-                self.active[False] = None
-                self._finish(read)
-        elif rvalid:
-            self.fail("read response with no read outstanding")
+        if read is not None and read.addr_done < 0 and arready and self.arvalid.last:
+            read.addr_done = self.cycle
+        if rvalid and read is not None and read.addr_done < 0:
+            self.fail("read response before the address was accepted")
+        self._response(False, rvalid, (self.rresp.get(), self.rdata.get()) if rvalid else None)
 
     def _finish(self, access):
         access.done_cycle = self.cycle

@@ -360,6 +360,59 @@ class SameCycleAccessTest(RegsTest):
 
 
 @pyuvm.test()
+class RegisterHandshakeTest(RegsTest):
+    """Writes whose address and data arrive in different cycles, responses held by bready and rready,
+    and reads and writes that overlap on the two channels."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        problems = []
+        cases = ((0, 0, 0), (0, 2, 0), (3, 0, 0), (0, 0, 4), (1, 4, 2), (5, 1, 1), (0, 0, 9))
+        for index, (aw_delay, w_delay, hold) in enumerate(cases):
+            value = 0x100 * index + 0x11
+            write = RegAccess(True, regmap.SCRUB_PERIOD, value)
+            write.aw_delay, write.w_delay, write.hold = aw_delay, w_delay, hold
+            read = RegAccess(False, regmap.SCRUB_PERIOD, start=bench.cycle + 40)
+            read.hold = hold
+            regs.post(write)
+            regs.post(read)
+            await write.done.wait()
+            await read.done.wait()
+            where = f"address after {aw_delay}, data after {w_delay}, ready held {hold}"
+            if write.addr_done != write.data_done:
+                problems.append(f"{where}: address taken in cycle {write.addr_done - write.issued}, data in "
+                                f"{write.data_done - write.issued}")
+            if write.done_cycle - max(write.addr_done, write.data_done) < hold:
+                problems.append(f"{where}: write response taken before bready rose")
+            if read.data != value:
+                problems.append(f"{where}: SCRUB_PERIOD reads {read.data:#x}, expected {value:#x}")
+
+        # both channels busy at once, each response held
+        for hold in (0, 3):
+            accesses = []
+            for index in range(6):
+                value = 0x7000 + index
+                write = regs.post(RegAccess(True, regmap.TS_PRESCALE, value))
+                read = regs.post(RegAccess(False, regmap.ID))
+                write.hold = read.hold = hold
+                accesses.append((write, read, value))
+            for write, read, value in accesses:
+                await write.done.wait()
+                await read.done.wait()
+                if read.data != regmap.BY_NAME["ID"].reset_value():
+                    problems.append(f"ID read beside writes reads {read.data:#x} with ready held {hold}")
+            got = await regs.read(regmap.TS_PRESCALE)
+            if got != accesses[-1][2]:
+                problems.append(f"TS_PRESCALE reads {got:#x} after a run of writes, the last wrote {accesses[-1][2]:#x}")
+        await regs.write(regmap.SCRUB_PERIOD, 0)
+        await regs.write(regmap.TS_PRESCALE, 0)
+        bench.check(not problems, f"{len(problems)} handshake problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
 class InterruptTest(RegsTest):
     """Every IRQ_STATUS bit set by its own event and cleared only by a one written to it, irq following
     IRQ_STATUS and IRQ_ENABLE, and clears placed in the cycles around a completion's write response."""
