@@ -19,7 +19,6 @@ HEADER = Path(__file__).resolve().parents[2] / "include" / "ery_pce_regs.h"
 PREFIX = "ERY_PCE_"
 
 AXI_ID_CPL = 1
-AXI_ID_EXPORT = 3
 FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
 PATTERNS = (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000001)
 
@@ -66,7 +65,7 @@ class CHeader:
     DEFINE = re.compile(r"^\s*#\s*define\s+(\w+)(?:\((\w+)\))?(?:\s+(.*?))?\s*$")
     LITERAL = re.compile(r"\b(0[xX][0-9a-fA-F]+|[0-9]+)[uUlL]*\b")
     NAME = re.compile(r"\b[A-Za-z_]\w*\b")
-    SAFE = re.compile(r"^[0-9a-fA-FxX\s()+\-*/<>|&~^]*$")
+    SAFE = re.compile(r"^[0-9a-fA-FxX\s()+\-*<>|&~^]*$")
 
     def __init__(self, path):
         text = re.sub(r"/\*.*?\*/", " ", Path(path).read_text(), flags=re.S)
@@ -80,7 +79,6 @@ class CHeader:
                 self.bodies[name] = body
                 if param:
                     self.params[name] = param
-        self.values = {}
 
     def _expand(self, body, bound, depth=0):
         if depth > 16:
@@ -99,7 +97,7 @@ class CHeader:
     def _evaluate(self, text):
         if not self.SAFE.match(text):
             raise ValueError(f"not an integer expression: {text}")
-        return int(eval(text, {"__builtins__": {}}, {}))
+        return int(eval(text, {"__builtins__": {}}, {})) & 0xFFFFFFFF
 
     def value(self, name):
         return self._evaluate(self._expand(self.bodies[name], {}))
@@ -631,7 +629,7 @@ class ElogWindowTest(RegsTest):
         bench = env.bench
         regs = env.regs
         problems = []
-        await env.setup(inject=True)
+        await env.setup(inject=True, prescale=3)
 
         # one correctable row at walk index 0 and one uncorrectable row at index 3
         single = (1, 1, 0, 0)
