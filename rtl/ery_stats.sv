@@ -38,6 +38,9 @@ module ery_stats #(
   localparam int unsigned ADDR_W = ery_pkg::clog2_min1(FLOWS);
   localparam int unsigned BANKS = 2;
   localparam int unsigned HALF_W = 32;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned PACKET_CHUNKS = 32 / CHUNK_W;
+  localparam int unsigned BYTE_CHUNKS = 64 / CHUNK_W;
   localparam int unsigned CPL_TAG_W = ery_pkg::CPL_TAG_W;
   localparam int unsigned READS = CFG.read_entries;
   localparam int unsigned READ_INDEX_W = ery_pkg::clog2_min1(READS);
@@ -197,12 +200,15 @@ module ery_stats #(
   logic part_valid_q;
   counts_t part_q;
   logic sum_valid_q;
-  logic [HALF_W:0] sum_packets_q;
-  logic [HALF_W:0] sum_low_q;
-  logic [HALF_W:0] sum_high_q;
-  logic [HALF_W:0] sum_high_inc_q;
+  logic [PACKET_CHUNKS-1:0][CHUNK_W:0] sum_packets_q;
+  logic [PACKET_CHUNKS-1:0][CHUNK_W:0] sum_packets_inc_q;
+  logic [BYTE_CHUNKS-1:0][CHUNK_W:0] sum_bytes_q;
+  logic [BYTE_CHUNKS-1:0][CHUNK_W:0] sum_bytes_inc_q;
   logic sum_error_q;
-  logic [HALF_W:0] sum_high;
+  logic [31:0] sum_packets;
+  logic sum_packets_carry;
+  logic [63:0] sum_bytes;
+  logic sum_bytes_carry;
   logic flush_rsp_valid_q;
   ery_pkg::flush_counts_t flush_rsp_q;
 
@@ -713,26 +719,51 @@ module ery_stats #(
     end
   end
 
+  // the sums are formed in 16-bit chunks with and without a carry in, and the carries pick the
+  // chunks in the next cycle, because a 33-bit ripple add does not fit the cycle here
   always_ff @(posedge clk) begin
     if (flush_in_valid_q) begin
       part_q <= flush_in_q;
-      sum_packets_q <= {1'b0, part_q.packets} + {1'b0, flush_in_q.packets};
-      sum_low_q <= {1'b0, part_q.bytes[HALF_W-1:0]} + {1'b0, flush_in_q.bytes[HALF_W-1:0]};
-      sum_high_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
-          + {1'b0, flush_in_q.bytes[2*HALF_W-1:HALF_W]};
-      sum_high_inc_q <= {1'b0, part_q.bytes[2*HALF_W-1:HALF_W]}
-          + {1'b0, flush_in_q.bytes[2*HALF_W-1:HALF_W]} + 1'b1;
+      for (int c = 0; c < PACKET_CHUNKS; c++) begin
+        sum_packets_q[c] <= {1'b0, part_q.packets[c*CHUNK_W+:CHUNK_W]}
+            + {1'b0, flush_in_q.packets[c*CHUNK_W+:CHUNK_W]};
+        sum_packets_inc_q[c] <= {1'b0, part_q.packets[c*CHUNK_W+:CHUNK_W]}
+            + {1'b0, flush_in_q.packets[c*CHUNK_W+:CHUNK_W]} + 1'b1;
+      end
+      for (int c = 0; c < BYTE_CHUNKS; c++) begin
+        sum_bytes_q[c] <= {1'b0, part_q.bytes[c*CHUNK_W+:CHUNK_W]}
+            + {1'b0, flush_in_q.bytes[c*CHUNK_W+:CHUNK_W]};
+        sum_bytes_inc_q[c] <= {1'b0, part_q.bytes[c*CHUNK_W+:CHUNK_W]}
+            + {1'b0, flush_in_q.bytes[c*CHUNK_W+:CHUNK_W]} + 1'b1;
+      end
       sum_error_q <= part_q.error || flush_in_q.error;
     end
   end
 
-  assign sum_high = sum_low_q[HALF_W] ? sum_high_inc_q : sum_high_q;
+  always_comb begin
+    logic [CHUNK_W:0] chunk;
+    logic carry_in;
+    carry_in = 1'b0;
+    for (int c = 0; c < PACKET_CHUNKS; c++) begin
+      chunk = carry_in ? sum_packets_inc_q[c] : sum_packets_q[c];
+      sum_packets[c*CHUNK_W+:CHUNK_W] = chunk[CHUNK_W-1:0];
+      carry_in = chunk[CHUNK_W];
+    end
+    sum_packets_carry = carry_in;
+    carry_in = 1'b0;
+    for (int c = 0; c < BYTE_CHUNKS; c++) begin
+      chunk = carry_in ? sum_bytes_inc_q[c] : sum_bytes_q[c];
+      sum_bytes[c*CHUNK_W+:CHUNK_W] = chunk[CHUNK_W-1:0];
+      carry_in = chunk[CHUNK_W];
+    end
+    sum_bytes_carry = carry_in;
+  end
 
   always_ff @(posedge clk) begin
     if (sum_valid_q) begin
-      flush_rsp_q.packets <= sum_packets_q[HALF_W] ? '1 : sum_packets_q[HALF_W-1:0];
-      flush_rsp_q.bytes   <= sum_high[HALF_W] ? '1 : {sum_high[HALF_W-1:0], sum_low_q[HALF_W-1:0]};
-      flush_rsp_q.error   <= sum_error_q || sum_packets_q[HALF_W] || sum_high[HALF_W];
+      flush_rsp_q.packets <= sum_packets_carry ? '1 : sum_packets;
+      flush_rsp_q.bytes   <= sum_bytes_carry ? '1 : sum_bytes;
+      flush_rsp_q.error   <= sum_error_q || sum_packets_carry || sum_bytes_carry;
     end
   end
 
