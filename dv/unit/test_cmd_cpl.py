@@ -289,3 +289,57 @@ async def test_cpl_read_answered_late(dut):
     bench.read_delay = (500, 800)
     await bench.start()
     await bench.run(total=300, hold_range=(0, 5), consume_range=(20, 60), push_rate=0.5)
+
+
+@cocotb.test()
+async def test_cpl_reset_forgets_reads(dut):
+    """a read answer taken before a reset does not complete the read that takes its entry after the reset"""
+    bench = CompletionBench(dut, seed=25, base=0x3000, size_log2=8, latency=1)
+    await bench.start()
+    written = []
+    responses = deque()
+
+    async def step(record=None, read_done=None):
+        await FallingEdge(dut.clk)
+        dut.cpl_valid.value = int(record is not None)
+        if record is not None:
+            dut.cpl_cmd_id.value, dut.cpl_status.value, dut.cpl_opcode.value = record
+        dut.cpl_pair.value = 0
+        dut.read_done_valid.value = int(read_done is not None)
+        dut.read_done_tag.value = read_done or 0
+        dut.read_done_error.value = 0
+        dut.awready.value = 1
+        dut.wready.value = 1
+        dut.bvalid.value = int(bool(responses))
+        if responses:
+            responses.popleft()
+        if read(dut.rst_n) and read(dut.awvalid) and read(dut.wvalid):
+            written.append(read(dut.wdata) & 0xFFFF)
+            responses.append(1)
+
+    await step((0x10, ST_OK, OP_READ))
+    await step(read_done=1)
+    for _ in range(20):
+        await step()
+    if written:
+        raise CheckError(f"completions {written} written before the read at the head was answered")
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        if read(dut.awvalid) or read(dut.wvalid) or read(dut.bready):
+            raise CheckError("a write or bready in reset")
+    dut.rst_n.value = 1
+
+    await step((0x20, ST_OK, 0x01))
+    await step((0x21, ST_OK, OP_READ))
+    for _ in range(40):
+        await step()
+    if written != [0x20]:
+        raise CheckError(f"completions {[hex(w) for w in written]} written, expected 0x20 alone before the answer")
+    await step(read_done=1)
+    for _ in range(20):
+        await step()
+    if written != [0x20, 0x21]:
+        raise CheckError(f"completions {[hex(w) for w in written]} written after the read's answer")

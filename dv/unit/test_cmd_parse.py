@@ -891,3 +891,67 @@ async def token_rates(dut):
             raise CheckError(f"{name}: {len(bench.push_edges)} tokens over {span} cycles, "
                              f"expected {count} over {cycles * (count - 1)}")
         dut._log.info("%s: %d tokens in %d cycles", name, count, span + 1)
+
+
+async def hold_reset(dut, cycles=4):
+    """Reset from the next falling edge, checking that nothing leaves the parser meanwhile."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.cmd_valid.value = 0
+    dut.barrier_done.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        for name in ("tok_push", "tok_commit", "mask_push", "read_req_valid", "cpl_valid"):
+            if read(getattr(dut, name)):
+                raise CheckError(f"{name} asserted in reset")
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def reset_between_pair_entries(dut):
+    """A reset while an OVF_WR waits for its second entry forgets it, and overflow writes and reads work after."""
+    bench = ParseBench(dut)
+    await bench.start()
+    rng = random.Random(44)
+    cfg = bench.cfg
+    first, _ = random_overflow(cfg, rng)
+    bench.queue([first])
+    for _ in range(10):
+        await bench.cycle()
+    if read(dut.idle) or read(dut.cpl_valid):
+        raise CheckError("an OVF_WR alone completed or left the parser idle")
+    await hold_reset(dut)
+
+    # the entry after the reset is a lone OVF_MASK, in the first cycle after reset
+    fresh = ParseBench(dut)
+    fresh.rng = random.Random(45)
+    fresh.read_rate = fresh.mask_rate = 0.6
+    entries = [Command(Opcode.OVF_MASK, 1)]
+    for number in range(60):
+        if rng.random() < 0.5:
+            entries += random_overflow(cfg, rng, cmd_id=0x100 + number, chain=int(rng.random() < 0.3))
+        else:
+            entries.append(random_read(cfg, rng, cmd_id=0x100 + number))
+    entries.append(nop(0x1FF))
+    fresh.queue(entries)
+    await fresh.drain()
+    if fresh.model.completions[0].status != CmdStatus.BAD_OPCODE:
+        raise CheckError(f"the OVF_MASK after reset completed with {fresh.model.completions[0].status:#x}")
+
+    # reset with pairs, reads and batches in every stage
+    busy = ParseBench(dut)
+    busy.records = fresh.records
+    busy.rng = random.Random(46)
+    busy.space_rate = busy.ready_rate = busy.read_rate = busy.mask_rate = 0.5
+    entries = []
+    for number in range(40):
+        entries += random_overflow(cfg, rng, cmd_id=number, chain=1) if number % 3 else [random_read(cfg, rng)]
+    busy.queue(entries)
+    for _ in range(45):
+        await busy.cycle()
+    await hold_reset(dut)
+    after = ParseBench(dut)
+    after.queue([random_read(cfg, rng, cmd_id=0x200)] + random_overflow(cfg, rng, cmd_id=0x201) + [nop(0x202)])
+    await after.drain()
