@@ -44,9 +44,9 @@ module ery_cmd_parse #(
   localparam int unsigned READ_ADDR_LSB = 6;
   localparam int unsigned READ_ADDR_W = ery_pkg::AXI_ADDR_W - READ_ADDR_LSB;
 
-  // the overflow codeword is encoded in parts, each over a slice of the data with the rest forced
-  // to zero, and the parts' check bits are summed a cycle later. The code is linear, so the sum is
-  // the codeword of the whole entry.
+  // the overflow codeword is too deep for one cycle, so it is encoded in parts, each over a slice of
+  // the data with the rest forced to zero, and the parts' check bits are summed a cycle later, which
+  // is exact because the code is linear
   localparam int unsigned OVF_PARTS = 4;
   localparam int unsigned OVF_PART_W = (PAYLOAD_W + OVF_PARTS - 1) / OVF_PARTS;
 
@@ -928,7 +928,7 @@ module ery_cmd_parse #(
     end
   end
 
-  // every accepted entry holds exactly one stage until its completion is taken
+  // every accepted entry is counted in a stage until its completion is taken
   nothing_lost :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_q == stage_entries);
 
