@@ -142,8 +142,9 @@ class OverflowTest(UpdateTest):
             board.check_answers()
             board.kept = []
 
-    # no key of either lane may carry a stamp between two tokens of one batch
-    def check_batches(self, env, inside, boundaries):
+    # No key of either lane may carry a stamp between two tokens of one batch. A lane stalled at its
+    # output admits no key while the batches pass, so only the other lane must show keys between them.
+    def check_batches(self, env, inside, boundaries, covering=(1,)):
         for board in env.scoreboards:
             board.check_answers()
             stamps = {res.stamp for _, res in board.kept}
@@ -152,7 +153,7 @@ class OverflowTest(UpdateTest):
             seen = len(stamps & boundaries)
             self.logger.info("lane %d: keys at %d of %d batch boundaries", board.lane, seen, len(boundaries))
             env.bench.check(not within, f"lane {board.lane} answered keys at stamps {within[:8]} inside a batch")
-            env.bench.check(seen >= len(boundaries) // 2,
+            env.bench.check(board.lane not in covering or seen >= len(boundaries) // 2,
                             f"lane {board.lane} answered keys at only {seen} of {len(boundaries)} batch boundaries")
 
     async def measure_lead(self, env, limit):
