@@ -19,6 +19,7 @@ HEADER = Path(__file__).resolve().parents[2] / "include" / "ery_pce_regs.h"
 PREFIX = "ERY_PCE_"
 
 AXI_ID_CPL = 1
+AXI_ID_EXPORT = 3
 FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
 PATTERNS = (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000001)
 
@@ -539,6 +540,36 @@ class InterruptTest(RegsTest):
             for near in (-2, -1, 0):
                 if not any(distance == near and bits == mask for distance, bits, _ in outcomes):
                     problems.append(f"no completion response fell {near:+d} cycles from a clear of {mask:#x}")
+
+        # the same for export records, one a pass from a single flow hit lightly
+        export = env.export
+        env.keys([tree.rule(5)], rate=0.05, lanes=(0,))
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        distances = []
+        for offset in range(-2, 4):
+            count = len(export.records)
+            await bench.wait_until(lambda: len(export.records) > count, 20_000, "an export record")
+            written = export.records[-1][0]
+            due = written + self.response_delay
+            clear = regs.post(RegAccess(True, regmap.IRQ_STATUS, regmap.IRQ_EXPORT, start=due + offset - delay))
+            await clear.done.wait()
+            await bench.wait_until(lambda: env.responses.cycles(AXI_ID_EXPORT, written), 400, "export write response")
+            await bench.wait(4)
+            got = await status() & regmap.IRQ_EXPORT
+            distance = env.responses.cycles(AXI_ID_EXPORT, written)[0] - max(clear.addr_done, clear.data_done)
+            distances.append(distance)
+            if distance >= -1 and not got:
+                problems.append(f"an export write response {distance:+d} cycles from the clear was lost")
+            if distance < -1 and got:
+                problems.append(f"IRQ_STATUS bit 3 still set by an export write response {-distance} cycles before "
+                                f"the clear was accepted")
+            if len(export.records) > count + 1:
+                problems.append("two export records in one trial, so the clear was placed against the wrong one")
+            await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL)
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        if not {-2, -1, 0} <= set(distances):
+            problems.append(f"export write responses fell only {sorted(distances)} cycles from their clears")
 
         await env.drain()
         bench.check(not problems, f"{len(problems)} interrupt problems: " + "; ".join(problems[:10]))
