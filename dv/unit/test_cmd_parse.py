@@ -741,7 +741,7 @@ async def random_batches(dut):
 
 
 def random_overflow(cfg, rng, cmd_id=0, chain=0, inject=None):
-    entry = OverflowEntry(int(rng.random() < 0.9), rng.randrange(cfg.flows + (cfg.flows >> 4)),
+    entry = OverflowEntry(int(rng.random() < 0.9), rng.randrange(min(cfg.flows + (cfg.flows >> 4), 1 << 16)),
                           rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS))
     row = rng.randrange(cfg.ovf_entries + 2)
     return ovf_write(row, entry, cmd_id=cmd_id, chain=chain, inject=inject)
@@ -754,7 +754,10 @@ def random_read(cfg, rng, cmd_id=0):
     elif level == READ_LEVEL_LEAF:
         row = rng.randrange(cfg.leaf_rows + 1)
     elif level == READ_LEVEL_COUNTER:
-        row = rng.choice((rng.randrange(cfg.flows), cfg.flows - 1, cfg.flows, rng.randrange(cfg.flows, 1 << 16)))
+        rows = [rng.randrange(cfg.flows), cfg.flows - 1]
+        if cfg.flows < 1 << 16:
+            rows += [cfg.flows, rng.randrange(cfg.flows, 1 << 16)]
+        row = rng.choice(rows)
     elif level == 14:
         row = rng.choice((0, 0, 0, 1))
     else:
@@ -815,7 +818,8 @@ async def overflow_writes(dut):
     statuses = {c.status for c in bench.model.completions}
     for status in (CmdStatus.OK, CmdStatus.BAD_ROW, CmdStatus.BAD_FLOW, CmdStatus.BAD_INJECT, CmdStatus.BATCH_ABORTED,
                    CmdStatus.BATCH_TOO_LONG, CmdStatus.BUS_ERROR):
-        if status not in statuses:
+        # every 16-bit flow index is legal at the full size
+        if status not in statuses and not (status == CmdStatus.BAD_FLOW and cfg.flows == 1 << 16):
             raise CheckError(f"no completion with status {status.name}")
     if bench.overflow_tokens < 150:
         raise CheckError(f"only {bench.overflow_tokens} overflow tokens checked")
@@ -856,8 +860,14 @@ async def reads(dut):
     bench.queue(numbered(largest + [read_command(0, 0, 0, 0, 0, 0x40), nop()] + around, 0x4000))
     await bench.drain()
     statuses = {c.status for c in bench.model.completions}
-    for status in (CmdStatus.OK, CmdStatus.BAD_TREE, CmdStatus.BAD_LEVEL, CmdStatus.BAD_ROW, CmdStatus.BAD_FLOW,
-                   CmdStatus.RESERVED, CmdStatus.BAD_BATCH, CmdStatus.BATCH_ABORTED):
+    required = {CmdStatus.OK, CmdStatus.BAD_TREE, CmdStatus.BAD_ROW, CmdStatus.RESERVED, CmdStatus.BAD_BATCH,
+                CmdStatus.BATCH_ABORTED}
+    # at the full size every level code is a table and every 16-bit flow index is legal
+    if cfg.levels < READ_LEVEL_LEAF - 1:
+        required.add(CmdStatus.BAD_LEVEL)
+    if cfg.flows < 1 << 16:
+        required.add(CmdStatus.BAD_FLOW)
+    for status in sorted(required):
         if status not in statuses:
             raise CheckError(f"no completion with status {status.name}")
     if bench.read_tokens < 60:
