@@ -3,8 +3,8 @@ from pathlib import Path
 
 import pyuvm
 
-from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Opcode, fence, flush, map_write, node_write, nop,
-                      slot_write)
+from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Key, Lengths, Opcode, Rule, fence, flush, map_write,
+                      node_write, nop, slot_write)
 from dv.model import elog as elogmap
 from dv.model import regs as regmap
 from dv.model.elog import Location
@@ -832,6 +832,17 @@ class RingRulesTest(RegsTest):
         ring.hold_doorbell = False
         await env.wait_commands()
 
+        # writes to the read-only indices while commands run
+        env.submit([nop() for _ in range(40)])
+        for data in (0x33, 0xFFFF, 0x1):
+            for offset in (regmap.CMD_HEAD, regmap.CPL_TAIL, regmap.EXP_TAIL):
+                await regs.write(offset, data)
+        await env.wait_commands()
+        await bench.wait(32)
+        await expect(regmap.CMD_HEAD, ring.tail, "after writes to the read-only indices")
+        await expect(regmap.CPL_TAIL, ring.cpl_write_index, "after writes to the read-only indices")
+        await expect(regmap.EXP_TAIL, 0, "after writes to the read-only indices")
+
         # CPL_HEAD out of range while the completion ring is full
         await bench.wait_until(lambda: ring.head_access is None, 200, "the host's last CPL_HEAD write")
         ring.hold_cpl_head = True
@@ -986,6 +997,59 @@ class ExportDoorbellTest(RegsTest):
         await regs.write(regmap.SWEEP_PERIOD, 0)
         await env.final_drain(flows)
         bench.check(not problems, f"{len(problems)} export ring problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class TokenShareTest(RegsTest):
+    """TOKEN_SHARE sets the share of slots that waiting tokens take from saturated keys, within the
+    bounds of the slot scheduling rules, and a write out of range leaves the share in force."""
+
+    budget = 40_000
+    window = 1200
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        cfg = env.cfg
+        problems = []
+        await env.setup()
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+        spare = cfg.spare
+        for share, written in ((16, 16), (10, 10), (10, 1), (6, 6)):
+            await regs.write(regmap.TOKEN_SHARE, written)
+            count = 2 * self.window // share + 64
+            env.submit([slot_write(spare, index % cfg.leaf_rows, index % 8, Rule(index % 512 + 1, Key(), Lengths()))
+                        for index in range(count)])
+            await bench.wait(300)
+
+            start = [await regs.read(regmap.lane_counter(lane, "tokens")) for lane in (0, 1)]
+            first = bench.cycle
+            await bench.wait(self.window)
+            end = [await regs.read(regmap.lane_counter(lane, "tokens")) for lane in (0, 1)]
+            cycles = bench.cycle - first
+            waiting = env.ring.outstanding
+            low = cycles // share - 2
+            high = -(-cycles // share) + cfg.max_batch + 1
+            for lane in (0, 1):
+                tokens = end[lane] - start[lane]
+                keys = env.sources[lane].accepted_between(first, bench.cycle)
+                if not low <= tokens <= high:
+                    problems.append(f"N {share} (written {written}), lane {lane}: {tokens} tokens in {cycles} cycles, "
+                                    f"expected {low} to {high}")
+                if keys < cycles - high:
+                    problems.append(f"N {share}, lane {lane}: {keys} keys in {cycles} cycles, at least "
+                                    f"{cycles - high} are due")
+                self.logger.info("measured: N %d, lane %d: %d tokens and %d keys in %d cycles", share, lane, tokens,
+                                 keys, cycles)
+            if not waiting:
+                problems.append(f"N {share}: the token backlog ran out inside the window")
+            await env.wait_commands(limit=20_000)
+
+        await env.drain()
+        await env.check_final_stamp()
+        bench.check(not problems, f"{len(problems)} token share problems: " + "; ".join(problems[:10]))
 
 
 # values written before a reset, all different from the reset values
