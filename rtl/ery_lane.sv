@@ -125,8 +125,11 @@ module ery_lane #(
       ery_pkg::scrub_rd_t carried;
       ery_pkg::scrub_rd_t filled;
       ery_pkg::token_t read_token;
+      logic [ery_pkg::PAYLOAD_W-1:0] passed;
       logic [CFG.trees-1:0] captured;
       logic [ery_pkg::RULE_CW_W-1:0] captured_codeword;
+      logic scrub_open;
+      logic fill;
       logic [CFG.trees-1:0] fixes;
       logic [CFG.trees-1:0] first_fix;
       logic [TREE_INDEX_W-1:0] first_tree;
@@ -134,13 +137,22 @@ module ery_lane #(
       logic [ery_pkg::RULE_CW_W-1:0] first_codeword;
 
       assign carried = ery_pkg::slot_scrub_rd(slot_pipe[position]);
+      assign scrub_open = (slot_pipe[position].kind == ery_pkg::SLOT_SCRUB_RD) && !carried.found;
 
       for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_fixes
-        assign fixes[tree] = tree_check[tree][STAGE_AT].valid && tree_check[tree][STAGE_AT].fix;
+        assign fixes[tree] = tree_check[tree][STAGE_AT].fix;
       end
 
-      // lowest tree with a fix, as a one-hot and-or select
-      assign first_fix = fixes & ~(fixes - 1'b1);
+      // lowest tree with a fix, as a one-hot and-or select. The fix flags arrive late from the
+      // tree boundary, so they only steer the select and the last multiplexer into the payload.
+      always_comb begin
+        for (int tree = 0; tree < CFG.trees; tree++) begin
+          first_fix[tree] = fixes[tree];
+          for (int lower = 0; lower < tree; lower++) begin
+            first_fix[tree] = first_fix[tree] && !fixes[lower];
+          end
+        end
+      end
 
       always_comb begin
         first_tree = '0;
@@ -157,13 +169,11 @@ module ery_lane #(
 
       always_comb begin
         filled = carried;
-        if (!carried.found && (|fixes)) begin
-          filled.found = 1'b1;
-          filled.tree = ery_pkg::TREE_W'(first_tree);
-          filled.level = stage_level(STAGE_AT);
-          filled.slot = first_slot;
-          filled.codeword = first_codeword;
-        end
+        filled.found = 1'b1;
+        filled.tree = ery_pkg::TREE_W'(first_tree);
+        filled.level = stage_level(STAGE_AT);
+        filled.slot = first_slot;
+        filled.codeword = first_codeword;
       end
 
       always_comb begin
@@ -179,15 +189,10 @@ module ery_lane #(
         read_token.data = captured_codeword;
       end
 
-      always_comb begin
-        if (slot_pipe[position].kind == ery_pkg::SLOT_SCRUB_RD) begin
-          payload_in[position] = ery_pkg::PAYLOAD_W'(filled);
-        end else if ((slot_pipe[position].kind == ery_pkg::SLOT_TOKEN) && (|captured)) begin
-          payload_in[position] = ery_pkg::PAYLOAD_W'(read_token);
-        end else begin
-          payload_in[position] = slot_pipe[position].payload;
-        end
-      end
+      assign passed = ((slot_pipe[position].kind == ery_pkg::SLOT_TOKEN) && (|captured)) ?
+          ery_pkg::PAYLOAD_W'(read_token) : slot_pipe[position].payload;
+      assign fill = scrub_open && (|fixes);
+      assign payload_in[position] = fill ? ery_pkg::PAYLOAD_W'(filled) : passed;
     end
   end
 

@@ -237,7 +237,7 @@ module ery_overflow #(
   end
 
   // bad marks
-  // a double error found by the scrub marks its entry until a write replaces the entry
+  // an uncorrectable entry found by the scrub stays marked until a write replaces it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_q <= '0;
