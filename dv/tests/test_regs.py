@@ -1,4 +1,7 @@
 import re
+import shutil
+import subprocess
+import tempfile
 from pathlib import Path
 
 import pyuvm
@@ -179,6 +182,43 @@ def check_header(header):
     return problems
 
 
+def compile_header(header):
+    """Problems found when a C compiler builds the header and prints every macro, against the parse."""
+    compiler = shutil.which("cc")
+    if compiler is None:
+        return ["no C compiler to build the header with"]
+    lines = ["#include <stdio.h>", f'#include "{HEADER}"', "int main(void) {"]
+    expected = {}
+
+    def parsed(evaluate, *arguments):
+        try:
+            return evaluate(*arguments)
+        except (ValueError, SyntaxError):
+            return None
+
+    for name in header.names():
+        if name in header.params:
+            for lane in (0, 1):
+                lines.append(f'  printf("{name}({lane}) %llu\\n", (unsigned long long)({name}({lane})));')
+                expected[f"{name}({lane})"] = parsed(header.call, name, lane)
+        else:
+            lines.append(f'  printf("{name} %llu\\n", (unsigned long long)({name}));')
+            expected[name] = parsed(header.value, name)
+    lines += ["  return 0;", "}"]
+    with tempfile.TemporaryDirectory() as folder:
+        source = Path(folder) / "header.c"
+        program = Path(folder) / "header"
+        source.write_text("\n".join(lines) + "\n")
+        build = subprocess.run([compiler, "-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic", "-o", str(program),
+                                str(source)], capture_output=True, text=True)
+        if build.returncode:
+            return [f"the header does not build as C: {build.stderr.strip()[:400]}"]
+        run = subprocess.run([str(program)], capture_output=True, text=True, check=True)
+    printed = dict(line.rsplit(" ", 1) for line in run.stdout.splitlines())
+    return [f"{name} is {printed.get(name)} in C, {value} as parsed" for name, value in expected.items()
+            if printed.get(name) != str(value)]
+
+
 # the location word of the error log against the field table of ELOG_LOC
 def check_location_fields():
     problems = []
@@ -209,7 +249,8 @@ class HeaderTest(RegsTest):
         bench = env.bench
         regs = env.regs
         cfg = env.cfg
-        problems = check_header(CHeader(HEADER)) + check_location_fields()
+        header = CHeader(HEADER)
+        problems = check_header(header) + compile_header(header) + check_location_fields()
         self.logger.info("header: %d problems", len(problems))
 
         idle = regmap.idle_values(cfg)
