@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow ovf_mask_fifo overflow_top read_back
+SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -119,6 +119,11 @@ overflow_MODULE := dv.unit.test_overflow
 overflow_TOPLEVEL := ery_overflow_tb
 overflow_PARAMS := SIZE=1
 overflow_SOURCES := dv/unit/ery_overflow_tb.sv
+
+overflow_full_MODULE := dv.unit.test_overflow
+overflow_full_TOPLEVEL := ery_overflow_tb
+overflow_full_PARAMS := SIZE=0
+overflow_full_SOURCES := dv/unit/ery_overflow_tb.sv
 
 read_back_MODULE := dv.unit.test_read_back
 read_back_TOPLEVEL := ery_read_back_tb

@@ -63,7 +63,9 @@ class OverflowBench:
 
     # stimulus helpers
     def random_entry(self, flow=None, density=None):
-        density = self.rng.choice((0.005, 0.03, 0.1, 0.5)) if density is None else density
+        # sparse masks match most keys, so the large table draws fewer of them to keep single hits common
+        densities = (0.005, 0.03, 0.1, 0.5) if self.entries <= 16 else (0.03, 0.05, 0.1, 0.5)
+        density = self.rng.choice(densities) if density is None else density
         mask = 0
         for bit in range(KEY_WIDTH):
             if self.rng.random() < density:
@@ -266,7 +268,7 @@ async def keys_against_random_entries(dut):
         if roll < 0.55:
             bench.queue(bench.key_slot(bench.random_key()))
         elif roll < 0.75:
-            flips = flips_for(rng, rng.choice(("clean",) * 24 + ("single", "double")))
+            flips = flips_for(rng, rng.choice(("clean",) * (3 * bench.entries // 2) + ("single", "double")))
             flow = rng.choice((None, 5, 5, 9))
             bench.queue(bench.write_slot(rng.randrange(bench.entries), bench.random_entry(flow), flips))
         elif roll < 0.85:
