@@ -12,9 +12,6 @@ RESPONSE_READY = ("m_axi_bready", "m_axi_rready")
 # A register master that keeps one read and one write in flight at once, so that both can start in the
 # same cycle. With `drive_in_reset` an access whose start cycle falls inside a reset is presented
 # during the reset, and the port must leave it unanswered until the logic behind it is out of reset.
-# A register master that keeps one read and one write in flight at once, so that both can start in the
-# same cycle. With `drive_in_reset` an access whose start cycle falls inside a reset is presented
-# during the reset, and the port must leave it unanswered until the logic behind it is out of reset.
 # An access may carry `aw_delay` and `w_delay`, the cycles after its issue before its address or data is
 # presented, and `hold`, the cycles that bready or rready stay low once its response is valid.
 class DualRegMaster(RegMaster):
@@ -206,6 +203,27 @@ class ReleaseWatch(Agent):
             self.release = None
 
 
+# Every change of a one-bit output, so that its level can be looked up at any past cycle.
+class LevelTrace(Agent):
+    def __init__(self, bench, handle):
+        super().__init__(bench)
+        self.port = Port(handle)
+        self.changes = [(-1, 0)]
+
+    def sample(self):
+        level = self.port.get()
+        if level != self.changes[-1][1]:
+            self.changes.append((self.cycle, level))
+
+    def level_at(self, cycle):
+        level = 0
+        for changed, value in self.changes:
+            if changed > cycle:
+                break
+            level = value
+        return level
+
+
 class RegsEnv(ExtEnv):
     def build_phase(self):
         super().build_phase()
@@ -244,24 +262,3 @@ class RegsTest(ExtTest):
         super().report(env)
         problems = env.release_watch.problems
         env.bench.check(not problems, f"{len(problems)} problems after a reset: " + "; ".join(problems[:6]))
-
-
-# Every change of a one-bit output, so that its level can be looked up at any past cycle.
-class LevelTrace(Agent):
-    def __init__(self, bench, handle):
-        super().__init__(bench)
-        self.port = Port(handle)
-        self.changes = [(-1, 0)]
-
-    def sample(self):
-        level = self.port.get()
-        if level != self.changes[-1][1]:
-            self.changes.append((self.cycle, level))
-
-    def level_at(self, cycle):
-        level = 0
-        for changed, value in self.changes:
-            if changed > cycle:
-                break
-            level = value
-        return level
