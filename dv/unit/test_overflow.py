@@ -164,6 +164,32 @@ class OverflowBench:
             self.pending.append(self.init_slot(row))
         await self.drain()
 
+    async def reset(self):
+        """Reset in mid-traffic: everything in flight is dropped and the table is initialized again."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.slot_i.value = layouts.slot(layouts.SLOT_BUBBLE)
+        dut.mask_valid.value = 0
+        self.pending.clear()
+        self.masks.clear()
+        self.scrub = None
+        self.expect_res.clear()
+        self.expect_read.clear()
+        self.expect_check.clear()
+        self.table = [0] * self.entries
+        self.bad = [False] * self.entries
+        for _ in range(3):
+            await ReadOnly()
+            self.observe()
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for row in range(self.entries):
+            self.pending.append(self.init_slot(row))
+        await self.drain()
+
     def queue(self, slot):
         self.pending.append(slot)
 
@@ -336,3 +362,30 @@ async def writes_cancel_correction(dut):
                 bench.queue(bench.read_slot(row, bench.lane, rng.randrange(128)))
         await bench.drain()
     bench.finish(scrubs=300, corrected=40, cancelled=20, marked=20, reads=50)
+
+
+@cocotb.test()
+async def reset_during_scrub(dut):
+    """A reset while a scrub of a single or double error is decoding, or while its correction waits behind
+    overflow writes, leaves no report, mark or stale result, and the table initialized again answers
+    every key clean."""
+    bench = OverflowBench(dut, 14)
+    await bench.start()
+    rng = bench.rng
+    for trial in range(12):
+        for index in range(bench.entries):
+            kind = rng.choice(("clean", "single", "double"))
+            bench.queue(bench.write_slot(index, bench.random_entry(), flips_for(rng, kind)))
+        await bench.drain()
+        row = rng.randrange(bench.entries)
+        bench.queue(bench.scrub_slot(row))
+        for _ in range(6):
+            target = rng.choice([index for index in range(bench.entries) if index != row])
+            bench.queue(bench.write_slot(target, bench.random_entry()))
+            bench.queue(bench.key_slot(bench.random_key()))
+        await bench.run(1 + trial % 8)
+        await bench.reset()
+        for _ in range(20):
+            bench.queue(bench.key_slot(bench.random_key()))
+        await bench.drain()
+    bench.finish(keys=200)
