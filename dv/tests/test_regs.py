@@ -1093,6 +1093,58 @@ class TokenShareTest(RegsTest):
         bench.check(not problems, f"{len(problems)} token share problems: " + "; ".join(problems[:10]))
 
 
+@pyuvm.test()
+class MaintShareTest(RegsTest):
+    """MAINT_SHARE paces overdue scrubs under saturated keys: with no free slot, the walk takes one
+    reserved slot in every M ticks, so a pass over the indices takes about indices · N · M cycles."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        cfg = env.cfg
+        problems = []
+        share = 8
+        indices = max(cfg.leaf_rows, cfg.rows(cfg.levels))
+        await env.setup(inject=True, token_share=share)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        await env.load([slot_write(2, 5, 0, inject=[11, 12])])
+        env.keys([tree.rule(flow) for flow in FLOWS], rate=1.0)
+        await bench.wait(200)
+
+        for maint in (8, 16):
+            await regs.write(regmap.MAINT_SHARE, maint)
+            await env.set_scrub(1)
+            rises = []
+            last = await regs.read(regmap.ECC_UNCORRECTED)
+            start = bench.cycle
+            while len(rises) < 3:
+                value = await regs.read(regmap.ECC_UNCORRECTED)
+                if value >= last + 2:
+                    rises.append(bench.cycle)
+                    last = value
+                if bench.cycle - start > 8 * indices * share * maint:
+                    problems.append(f"M {maint}: only {len(rises)} scrub passes in {bench.cycle - start} cycles")
+                    break
+                await bench.wait(16)
+            await env.set_scrub(0)
+            if len(rises) == 3:
+                taken = (rises[2] - rises[0]) / 2
+                due = indices * share * maint
+                self.logger.info("measured: M %d, a scrub pass in %d cycles, %d by the reserved share", maint, taken,
+                                 due)
+                if not 0.9 * due <= taken <= 1.1 * due + 64:
+                    problems.append(f"M {maint}: a scrub pass took {taken:.0f} cycles under saturated keys, "
+                                    f"{due} are due at one reserved slot in {maint} ticks of {share} cycles")
+            await bench.wait(400)
+
+        await env.drain()
+        await env.check_final_stamp()
+        bench.check(not problems, f"{len(problems)} maintenance share problems: " + "; ".join(problems[:10]))
+
+
 # values written before a reset, all different from the reset values
 BEFORE_RESET = {
     regmap.TOKEN_SHARE: 5,
