@@ -18,13 +18,8 @@ class Build:
     pair_overflow: bool = True
 
 
-BUILD_NOW = Build(
-    frozenset({Opcode.NOP, Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.FLUSH}),
-    batches=True,
-    pair_overflow=False,
-)
 BUILD_COMPLETE = Build(frozenset(Opcode) - {Opcode.OVF_MASK}, batches=True)
-BUILD_READS = Build(BUILD_NOW.opcodes | {Opcode.READ}, batches=True, pair_overflow=False)
+BUILD_NOW = BUILD_COMPLETE
 
 TOKEN_OPCODES = frozenset(
     {Opcode.NODE_WR, Opcode.SLOT_WR, Opcode.OVF_WR, Opcode.MAP_WR, Opcode.FENCE, Opcode.READ, Opcode.FLUSH}

@@ -2,7 +2,7 @@ from collections import Counter
 from dataclasses import dataclass, field, replace
 
 from dv.model.commands import CmdStatus, Opcode, read
-from dv.model.readback import counter_problems, expect_read, read_size
+from dv.model.readback import READ_ENTRIES, counter_problems, expect_read, read_size
 from dv.model.stats import flush_positions
 from dv.model.validate import READ_LEVEL_COUNTER
 
@@ -198,6 +198,10 @@ class ReadBuffers(Agent):
             self.fail(f"{where} with strobes {[hex(strb) for strb in strobes]}, every strobe must be set")
         raw = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _, _ in beats)
         record.bursts[offset] = (raw, self.cycle)
+        waiting = [r for r in self.records if r.bursts and not r.done and len(r.responses) < r.size // BURST_BYTES]
+        if len(waiting) > READ_ENTRIES:
+            self.fail(f"{where}: {len(waiting)} reads write their data at once, at most {READ_ENTRIES} are "
+                      f"outstanding")
 
     def _response(self, awid, addr, resp, cycle):
         if not self.contains(addr):

@@ -11,8 +11,7 @@ from dv.model.elog import ECC_UNCORRECTED, IRQ_ECC, SOURCE_READ
 from dv.model.formats import pack_key
 from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_CODE, CounterRead, counter_event,
                                split_image)
-from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
-                               READ_LEVEL_OVERFLOW)
+from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, PortTree, counter_banks
 from dv.tb.readback import ReadBuffers
@@ -33,8 +32,6 @@ class ReadTest(ExtTest):
 
     async def begin(self, env, **setup):
         await env.setup(**setup)
-        env.host.build = BUILD_COMPLETE
-        env.host.model.build = BUILD_COMPLETE
         self.buffers = ReadBuffers(env)
         return self.buffers
 
@@ -571,8 +568,6 @@ class ReadResetTest(ReadTest):
         setup = [env.regs.post(access) for access in env.ring.configure_accesses(start=release)]
         env.keys(rules, rate=0.5)
         await released.wait()
-        env.host.build = BUILD_COMPLETE
-        env.host.model.build = BUILD_COMPLETE
         env.ring.enabled = True
         env.submit(tree.node_commands() + [slot_write(0, row, slot, rule) for rule, row, slot in tree.rules.values()])
         for lane in (0, 1):

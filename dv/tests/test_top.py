@@ -502,8 +502,6 @@ class ReadValidationTest(EryTest):
     async def scenario(self, env):
         bench = env.bench
         rng = random.Random(env.seed + 5)
-        env.host.build = BUILD_COMPLETE
-        env.host.model.build = BUILD_COMPLETE
         await env.ring.configure()
         buffers = ReadBuffers(env)
         builder, result = table1_build(env.cfg)
