@@ -211,6 +211,41 @@ class ReadBesideBatchTest(ReadTest):
 
 
 @pyuvm.test()
+class ReadCounterTest(ReadTest):
+    """Counter reads right before and right after each FLUSH of a flow, in both lanes, while keys of
+    other flows take every slot of both lanes, so that each read waits for gaps in the banks."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed + 53)
+        buffers = await self.begin(env)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = FLOWS[4]
+        busy = [tree.rule(other) for other in FLOWS if other != flow]
+        env.keys(busy + [tree.rule(flow)] * 3, rate=1.0)
+        await bench.wait(300)
+
+        reads = []
+        for round_index in range(6):
+            lane = round_index % 2
+            reads.append(buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane))
+            env.submit([flush(flow)])
+            reads += [buffers.command(0, READ_LEVEL_COUNTER, flow, 0, each) for each in (lane, 1 - lane)]
+            start = bench.cycle
+            await bench.wait_until(lambda: all(record.done for record in reads), 6000, "the counter reads")
+            self.logger.info("round %d: reads done %d cycles after the flush was submitted", round_index,
+                             bench.cycle - start)
+            await bench.wait(rng.randrange(50, 300))
+        await env.wait_commands(limit=20_000)
+        await self.finish(env)
+        await env.final_drain()
+        bench.check(buffers.checked[READ_LEVEL_COUNTER] == len(reads), f"reads checked: {buffers.summary()}")
+
+
+@pyuvm.test()
 class ReadStallTest(ReadTest):
     """Reads are no barriers: with both outputs stalled and their result buffers full, reads of every kind
     complete before the stall ends, and counter reads already count the hits held in the buffers."""
