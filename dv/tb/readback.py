@@ -38,7 +38,7 @@ class ReadRecord:
     def lane(self):
         return self.command.lane
 
-    # a READ that passed validation writes its buffer, whatever the response
+    # validated reads write, whatever the response
     @property
     def writes(self):
         return self.expected.status == CmdStatus.OK or bool(self.error_offsets)
@@ -86,7 +86,7 @@ class ReadBuffers(Agent):
             board.kept = kept
         env.bench.add(self)
 
-    # the completion ring's own check would reject writes to the buffers
+    # buffer writes bypass the completion check
     def _route_completion_checks(self):
         ring = self.env.ring
         original = ring._check_cpl_write
@@ -263,7 +263,7 @@ class ReadBuffers(Agent):
             self.events[answer.event] += 1
         self.checked[record.level] += 1
 
-    # counters of one lane ahead of a token: hits since the last flush of the flow before it
+    # lane counts ahead of a token
     def lane_counts(self, lane, flow, position, flushes):
         last = max((index for index in flushes.get(flow, []) if index < position), default=-1)
         packets = total_bytes = 0

@@ -44,7 +44,7 @@ class ReadTest(ExtTest):
         await env.check_final_stamp()
         self.logger.info("reads checked by kind: %s", buffers.summary())
 
-    # the log must hold exactly the read-back events that the model gives, with their repeat counts
+    # read-back entries, exact repeats
     async def check_read_log(self, env, expected, others=False):
         entries, dropped = await env.read_log()
         held = {entry.location: entry.count for entry in entries
@@ -108,8 +108,6 @@ class ReadEveryTableTest(ReadTest):
         spare_live = cfg.reset_live_mask | 1 << cfg.spare
         rules = list(placed)
         for round_index in range(12):
-            commands = []
-            rewritten = []
             for _ in range(2):
                 index = rng.randrange(len(rules))
                 old = rules[index]
@@ -120,15 +118,15 @@ class ReadEveryTableTest(ReadTest):
                 if old in hot:
                     hot[hot.index(old)] = moved
                 update = builder.rewrite(old, moved)
-                commands += update.commands
-                rewritten.append(update.location)
+                env.submit(update.commands)
+                tree, row, slot = update.location
+                buffers.command(tree, READ_LEVEL_LEAF, row, slot, rng.randrange(2))
+            commands = []
             if round_index % 3 == 1:
                 commands.append(map_write(spare_live if round_index % 2 else cfg.reset_live_mask))
             if round_index % 4 == 3:
                 commands.append(flush(rng.choice(hot).flow))
             env.submit(commands)
-            for tree, row, slot in rewritten:
-                buffers.command(tree, READ_LEVEL_LEAF, row, slot, rng.randrange(2))
             for lane in (0, 1):
                 for tree, level, row, slot in every_kind(cfg, builder, rng, hot):
                     buffers.command(tree, level, row, slot, lane, odd=rng.random() < 0.5)
@@ -173,8 +171,7 @@ class ReadBesideBatchTest(ReadTest):
             node_row = round_index % 4
             entry_index = 8 + round_index % 4
 
-            # the spare's root leads nowhere the node could be reached from, and the overflow entry
-            # matches no key, so the answers change only by the rewritten flows
+            # no key reaches the spare's node or matches the overflow entry, so only the flows change answers
             batch = [chained(tree.rewrite(old, next_flow + index)) for index, old in enumerate(flows)]
             next_flow += len(flows)
             batch.append(chained(map_write(cfg.reset_live_mask ^ (1 - round_index % 2) << spare)))
@@ -319,7 +316,7 @@ class ReadErrorTest(ReadTest):
         self.check_classes(env, reads)
         uncorrectable = sum(1 for record, found in reads if found == CLASS_UNCORRECTABLE)
 
-        # the root of a live tree, once no key runs
+        # live root, keys stopped
         env.stop_keys()
         await env.drain()
         root = Node(NodeKind.LEAF, 0, 0, 20)
@@ -340,7 +337,7 @@ class ReadErrorTest(ReadTest):
         bench.check(count == uncorrectable, f"ECC_UNCORRECTED reads {count}, {uncorrectable} reads were uncorrectable")
         await self.check_read_log(env, buffers.events)
 
-        # clean rewrites read back clean and log nothing
+        # clean rewrites
         buffers.events.clear()
         await env.load([node_write(quiet, 1, 1, split), slot_write(quiet, 9, 4, rule), node_write(1, 0, 0, root),
                         node_write(3, 0, 0, Node())])
@@ -451,7 +448,7 @@ class ReadCounterErrorTest(ReadTest):
         bench.check(count == 2, f"ECC_UNCORRECTED reads {count}, two reads found an uncorrectable bank")
         await self.check_read_log(env, expected)
 
-        # the rows put back, a read of them is clean and counts every hit ahead of it
+        # rows put back
         await bench.wait(1)
         for bank, codeword in zip(banks, clean):
             bank.write(flow, codeword)
@@ -685,7 +682,7 @@ class ReadBatchTest(ReadTest):
         bench.check(errors - errors_before == failed, f"CMD_ERRORS rose by {errors - errors_before}, {failed} "
                                                       f"commands failed")
 
-        # a good batch with reads on both sides
+        # good batch between reads
         _, row, slot = tree.rules[FLOWS[0]]
         rewrites = [chained(tree.rewrite(flow, 200 + flow)) for flow in FLOWS[:3]]
         await step([(0, READ_LEVEL_LEAF, row, slot, 0)] + rewrites[:-1] + [last(rewrites[-1]),
