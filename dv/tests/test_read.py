@@ -654,6 +654,15 @@ class ReadBatchTest(ReadTest):
         errors_before = await env.regs.read(regmap.CMD_ERRORS)
         tokens_before = env.host.tokens
         statuses = []
+        aborted, bad = "BATCH_ABORTED", "BAD_BATCH"
+        expected = [
+            [aborted, bad],
+            [aborted, aborted, bad, "OK"],
+            [bad, aborted],
+            [bad, aborted, aborted, "OK"],
+            [aborted, bad, aborted, aborted],
+            [aborted] * cfg.max_batch + [bad],
+        ]
 
         async def step(entries):
             start = len(env.ring.history)
@@ -675,6 +684,7 @@ class ReadBatchTest(ReadTest):
         await step([(0, READ_LEVEL_MAP, 0, 0, 0, (), False, 1), bait(4), last(bait(5)), nop()])
         await step([bait(6), (0, READ_LEVEL_COUNTER, 6, 0, 1, (), False, 1), bait(7), last(bait(8))])
         await step([bait(index) for index in range(cfg.max_batch)] + [(0, READ_LEVEL_OVERFLOW, 1, 0, 0)])
+        bench.check(statuses == expected, f"statuses by step {statuses}")
         bench.check(env.host.tokens == tokens_before,
                     f"the model took {env.host.tokens - tokens_before} tokens from failing batches")
         failed = sum(1 for step_statuses in statuses for status in step_statuses if status != "OK")
