@@ -940,6 +940,13 @@ class RingRulesTest(RegsTest):
             await expect(offset, before[offset] + 1, "write once idle and disabled")
             await regs.write(offset, before[offset])
 
+        # no fetch while disabled, however the doorbell rings
+        fetches = len(env.mem.ar_cycles)
+        env.submit([nop(), nop()])
+        await bench.wait(300)
+        if len(env.mem.ar_cycles) != fetches:
+            problems.append(f"{len(env.mem.ar_cycles) - fetches} fetches with CTRL.enable clear")
+
         # export ring while enabled and while a pass runs
         await regs.write(regmap.CTRL, regmap.CTRL_ENABLE)
         await regs.write(regmap.EXP_SIZE, 8)
