@@ -965,6 +965,18 @@ class RingRulesTest(RegsTest):
         self.logger.info("measured: EXP_SIZE taken %d cycles after enable was cleared in a pass", bench.cycle - start)
         await regs.write(regmap.SWEEP_PERIOD, 0)
 
+        # a zero SWEEP_PERIOD ends the pass after the flow being read
+        await regs.write(regmap.CTRL, regmap.CTRL_ENABLE)
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        await regs.write(regmap.CTRL, 0)
+        await regs.write(regmap.EXP_SIZE, 7)
+        await expect(regmap.EXP_SIZE, 8, "write while a second sweep pass runs")
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        await bench.wait(64)
+        await regs.write(regmap.EXP_SIZE, 7)
+        await expect(regmap.EXP_SIZE, 7, "write 64 cycles after SWEEP_PERIOD was cleared in a pass")
+        await regs.write(regmap.EXP_SIZE, 8)
+
         # a size that cannot hold the consumer index
         await regs.write(regmap.EXP_HEAD, 200)
         await expect(regmap.EXP_HEAD, 200, "doorbell within a ring of 256")
