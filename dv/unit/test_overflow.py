@@ -389,3 +389,27 @@ async def reset_during_scrub(dut):
             bench.queue(bench.key_slot(bench.random_key()))
         await bench.drain()
     bench.finish(keys=200)
+
+
+@cocotb.test()
+async def correction_waits_for_free_slot(dut):
+    """A correction due behind a run of overflow writes to other entries lands after the first slot that
+    writes nothing, and keys inside the run still see the single error."""
+    bench = OverflowBench(dut, 15)
+    await bench.start()
+    rng = bench.rng
+    for run in range(24):
+        row = rng.randrange(bench.entries)
+        for index in range(bench.entries):
+            flips = flips_for(rng, "single") if index == row else ()
+            bench.queue(bench.write_slot(index, bench.random_entry(), flips))
+        bench.queue(bench.scrub_slot(row))
+        for _ in range(run):
+            target = rng.choice([index for index in range(bench.entries) if index != row])
+            bench.queue(bench.write_slot(target, bench.random_entry()))
+        bench.queue(bench.key_slot(bench.key_near(row)))
+        bench.queue(bench.key_slot(bench.key_near(row)))
+        await bench.drain()
+        if bench.table[row].bit_count() & 1:
+            raise CheckError(f"run of {run} writes: entry {row} still has odd parity in the model")
+    bench.finish(corrected=24, errors=24)
