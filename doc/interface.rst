@@ -1266,14 +1266,15 @@ that lane:
 
 * a single error is corrected in place after the first slot, from the fourth on, that writes no overflow
   entry, and ``ECC_CORRECTED`` counts one then,
-* any other failing entry (a double error, or an odd-weight error that is not a single one) is marked
-  bad after the third slot,
+* an entry that fails in any other way (a double error, or a syndrome that names no codeword bit) is
+  marked bad after the third slot,
 * an overflow write to the entry in an earlier slot cancels the correction or the mark, and the write's
   data stays,
 * a write to an entry clears its bad mark.
 
-Keys behind the correction read the corrected entry. Keys behind the mark are answered with cause 3
-and log an uncorrectable event until the entry is written. Because the walk reads every index, an
+Keys behind the correction read the corrected entry. Keys behind the mark fail the overflow check until
+the entry is written, and a lookup event that names the entry gives it as uncorrectable. Because the
+walk reads every index, an
 even-weight error in one overflow entry is detected within one pass of the walk, at most 1,280 walk
 reads at full size and 32 at reduced size. Scrubbing never changes a key's result otherwise.
 
