@@ -116,6 +116,10 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_axi_wr_arb_tb``
      - none
      - ``dv/unit/test_axi_wr_arb.py``
+   * - ``read_back``
+     - ``ery_read_back_tb``
+     - reduced
+     - ``dv/unit/test_read_back.py``
 
 Existing tests
 --------------
@@ -767,6 +771,60 @@ later.
      - nothing from before a reset afterwards, operations from the first cycle after initialization
      - reset with operations in flight
      - counter model of the testbench
+   * - ``stats``
+     - ``reads_see_hits_ahead``
+     - a counter read returns both banks with every hit ahead of it and none behind
+     - reads among hits on their flow in every slot, and in consecutive read phases of one bank
+     - counter model of the testbench
+   * - ``stats``
+     - ``read_waits_for_other_bank``
+     - a read's second bank waits for a free read phase with a gap request, and the sweep does not pass
+       it, four reads at once
+     - hits on other flows in every slot
+     - counter model of the testbench
+   * - ``stats``
+     - ``reads_around_flush``
+     - reads ahead of a flush see the old counts, reads behind it the cleared rows
+     - reads and flushes of one flow in either bank order, with the second clear held back
+     - counter model of the testbench
+   * - ``stats``
+     - ``read_returns_stored_row``
+     - a read returns a row with an error as stored and logs nothing, and a forwarded row corrected
+     - single and double errors planted in both banks
+     - counter model of the testbench, SECDED encoder of the model
+   * - ``stats``
+     - ``random_reads_hits_and_clears``
+     - every read, sweep and flush answer
+     - 4,000 cycles of random hits, reads, sweeps and flushes on four flows
+     - counter model of the testbench
+   * - ``read_back``
+     - ``every_table_clean_and_in_error``
+     - bursts, layout and status word of every level in both lanes, read-back events with their fields
+     - rows clean, with one or two random flips and with flips in the first and last data bits, a check
+       bit and the parity bit
+     - SECDED decoder of the model
+   * - ``read_back``
+     - ``entries_out_of_order_under_backpressure``
+     - every read written once to its buffer and completed after its last response with the right error
+       flag
+     - up to four reads at once, data in any order, slave ready in 40 % and 50 % of cycles, 20 % error
+       responses
+     - SECDED decoder of the model
+   * - ``read_back``
+     - ``ready_only_with_a_free_entry``
+     - the request ready falls with four reads outstanding and rises when one completes
+     - four overflow reads with slow responses
+     - entry count of the specification
+   * - ``read_back``
+     - ``bus_error_on_either_burst``
+     - BUS_ERROR flag after an error response on either burst, both bursts always written
+     - forced responses on overflow and counter reads
+     - write rules of the specification
+   * - ``read_back``
+     - ``reset_in_traffic``
+     - no valid output in reset, reads from the first cycle after it
+     - reset with reads and bursts in flight
+     - SECDED decoder of the model
    * - ``err_log``
      - ``repeats_merge_and_order_holds``
      - one entry per location in order of arrival, exact repeat counts, ECC counts and the event pulse
