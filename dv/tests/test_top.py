@@ -9,7 +9,7 @@ from dv.gen.table1 import table1_build, table1_keys
 from dv.model import CmdStatus, Command, Key, Lengths, Node, NodeKind, Opcode, Rule, SlotData
 from dv.model import fence, flush, map_write, node_write, nop, ovf_write, read, slot_write
 from dv.model import regs as regmap
-from dv.model.formats import OverflowEntry
+from dv.model.formats import OverflowEntry, pack_key
 from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
                                READ_LEVEL_OVERFLOW, check_command)
 from dv.tb import EryTest
@@ -558,18 +558,27 @@ class ReadValidationTest(EryTest):
 
 
 @pyuvm.test()
-class NotSupportedOverflowTest(EryTest):
-    """In this build each entry of an overflow write is a command of its own, and both are NOT_SUPPORTED."""
+class OverflowPairTest(EryTest):
+    """An overflow write's two ring entries give one completion in ring order and one token, and keys that
+    the entry matches hit its flow in both lanes once the token has passed."""
 
     budget = 30_000
 
     async def scenario(self, env):
+        bench = env.bench
         await env.ring.configure()
-        entry = OverflowEntry(1, 7, 0x1234, (1 << 336) - 1)
-        commands = [nop()] + ovf_write(3, entry) + [nop()]
-        done = await env.run_commands(commands)
-        expected = [CmdStatus.OK, CmdStatus.NOT_SUPPORTED, CmdStatus.NOT_SUPPORTED, CmdStatus.OK]
-        env.bench.check([c.status for c in done] == expected, f"statuses {[c.status for c in done]}")
+        key = Key(ctx=0xC0FFEE, src_port=0x1357)
+        entry = OverflowEntry(1, 7, pack_key(key), pack_key(Key(ctx=0xFFFFFFFF, src_port=0xFFFF)))
+        before = env.host.tokens
+        done = await env.run_commands([nop()] + ovf_write(3, entry) + [nop()])
+        seen = [(c.status, c.opcode) for c in done]
+        bench.check(seen == [(CmdStatus.OK, Opcode.NOP), (CmdStatus.OK, Opcode.OVF_WR), (CmdStatus.OK, Opcode.NOP)],
+                    f"completions (status, opcode) {seen}")
+        bench.check(env.host.tokens == before + 1, f"{env.host.tokens - before} tokens for one overflow write")
+        for lane in (0, 1):
+            _, res, _ = await env.probe(key, lane)
+            bench.check((res.status, res.flow) == (1, 7) and res.stamp == env.host.tokens,
+                        f"lane {lane}: {res} for a key of the overflow entry")
         await env.check_final_stamp()
 
 
