@@ -1275,8 +1275,8 @@ that lane:
 Keys behind the correction read the corrected entry. Keys behind the mark fail the overflow check until
 the entry is written, and a lookup event that names the entry gives it as uncorrectable. Because the
 walk reads every index, an even-weight error in one overflow entry is detected within one pass of the
-walk, at most 1,280 walk reads at full size and 32 at reduced size. Scrubbing never changes a key's
-result otherwise.
+walk, at most 1,280 walk reads at full size and 32 at reduced size, and never while ``SCRUB_PERIOD`` is
+zero. Scrubbing never changes a key's result otherwise.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
