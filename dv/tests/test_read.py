@@ -5,12 +5,12 @@ import pyuvm
 from dv.builder import Builder
 from dv.gen.mixes import generate
 from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, OverflowEntry, Rule
-from dv.model import flush, map_write, node_write, nop, ovf_write, slot_write
+from dv.model import fence, flush, map_write, node_write, nop, ovf_write, slot_write
 from dv.model import regs as regmap
 from dv.model.elog import ECC_UNCORRECTED, IRQ_ECC, SOURCE_READ
 from dv.model.formats import pack_key
-from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_CODE, CounterRead, counter_event,
-                               split_image)
+from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_CODE, READ_BYTES, CounterRead,
+                               counter_event, read_size, split_image)
 from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, PortTree, counter_banks
@@ -142,6 +142,97 @@ class ReadEveryTableTest(ReadTest):
         kinds = buffers.checked
         bench.check(all(kinds[level] >= 24 for level in range(cfg.levels + 1)) and kinds[READ_LEVEL_COUNTER] >= 24,
                     f"reads checked by kind: {buffers.summary()}")
+
+
+@pyuvm.test()
+class ReadRandomTest(ReadTest):
+    """Random steps of reads, single writes, batches with reads beside them, failing batches that a READ
+    ends, fences, flushes, tree-map writes, failed data writes and a held completion ring, on a write
+    channel that throttles and takes addresses only once data waits."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        rng = random.Random(env.seed * 5 + 7)
+        buffers = await self.begin(env)
+        builder = Builder(cfg)
+        result = builder.build(generate("acl", 7, 120, max_flows=cfg.flows).rules)
+        await env.load(result.commands)
+        rules = [entry[0] for entry in result.placed]
+        hot = rng.sample(rules, HOT_FLOWS)
+        for lane, source in enumerate(env.sources):
+            source.make_key = RuleKeys(rules, hit_ratio=0.5, focus=hot, focus_ratio=0.3)
+            source.rate = (1.0, 0.6)[lane]
+            source.saturate = lane == 0
+            env.monitors[lane].pattern = ReadyPattern(env.seed + lane, probability=0.92)
+        env.mem.aw_ready_p = 0.7
+        env.mem.w_ready_p = 0.8
+        env.mem.aw_after_w = True
+
+        def random_read(failing=False):
+            tree, level, row, slot = rng.choice(every_kind(cfg, builder, rng, hot))
+            parts = (rng.randrange(read_size(level) // READ_BYTES),) if failing else ()
+            return buffers.command(tree, level, row, slot, rng.randrange(2), write_error=parts,
+                                   odd=rng.random() < 0.5)
+
+        def rewrite():
+            index = rng.randrange(len(rules))
+            old = rules[index]
+            moved = Rule(rng.randrange(1, cfg.flows), old.value, old.lengths)
+            if moved in builder.rule_id:
+                return []
+            rules[index] = moved
+            if old in hot:
+                hot[hot.index(old)] = moved
+            return builder.rewrite(old, moved).commands
+
+        spare_live = cfg.reset_live_mask | 1 << cfg.spare
+        steps = {"read": 0, "write": 0, "batch": 0, "failing": 0, "fence": 0, "flush": 0, "map": 0, "error": 0,
+                 "held": 0}
+        for _ in range(140):
+            kind = rng.choices(list(steps), weights=(6, 4, 4, 2, 1, 1, 1, 1, 1))[0]
+            steps[kind] += 1
+            if kind == "read":
+                for _ in range(rng.randint(1, 4)):
+                    random_read()
+            elif kind == "write":
+                env.submit(rewrite())
+                if rng.random() < 0.5:
+                    random_read()
+            elif kind == "batch":
+                batch = [command for _ in range(rng.randint(2, 6)) for command in rewrite()]
+                for command in batch[:-1]:
+                    command.chain = 1
+                random_read()
+                env.submit(batch)
+                random_read()
+            elif kind == "failing":
+                tree, row, slot = rng.choice(sorted(builder.location.values()))
+                bait = Rule(rng.randrange(1, cfg.flows), Key(), Lengths())
+                env.submit([chained(slot_write(tree, row, slot, bait)) for _ in range(rng.randint(1, 3))])
+                random_read()
+            elif kind == "fence":
+                env.submit([fence()])
+            elif kind == "flush":
+                env.submit([flush(rng.choice(hot).flow)])
+            elif kind == "map":
+                env.submit([map_write(spare_live if rng.random() < 0.5 else cfg.reset_live_mask)])
+            elif kind == "error":
+                random_read(failing=True)
+            else:
+                env.ring.hold_cpl_head = True
+                await bench.wait(rng.randrange(100, 400))
+                env.ring.hold_cpl_head = False
+            if rng.random() < 0.1:
+                env.monitors[rng.randrange(2)].pattern.stall(bench.cycle + 3, rng.randrange(20, 200))
+            await bench.wait(rng.randrange(0, 60))
+
+        await env.wait_commands(limit=30_000)
+        self.logger.info("steps: %s", steps)
+        await self.finish(env)
+        await env.final_drain()
 
 
 @pyuvm.test()
