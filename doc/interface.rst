@@ -1700,11 +1700,10 @@ Two fences or flushes
 Read-back
    A read returns the named lane's row as it stands at the read token's position in that lane, after
    every earlier token and before every later one, whatever the other lane is doing. A read of the tree
-   map returns the live mask after every tree-map write ahead of it. A read of a flow's counters counts
-   every hit of a key ahead of it in that lane and none of a key behind it, and changes no counter. A
-   read writes no row, and a scrub or a key beside it is not affected. A read does not wait for the
-   results of the keys ahead of it, so its data can reach host memory before their results leave the
-   block.
+   map returns the live mask after every tree-map write ahead of it, and a counter read is ordered as
+   `Flow statistics and export`_ states. A read writes no row, and a scrub or a key beside it is not
+   affected. A read does not wait for the results of the keys ahead of it, so its data can reach host
+   memory before their results leave the block.
 
 Scrub write against a token
    A lane cancels a correction when it admits a writing token aimed at the scrubbed row index, in any
