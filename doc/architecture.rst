@@ -204,9 +204,8 @@ several times, and two different indices are a conflict error. The result carrie
 token stamp, the count of tokens that entered the lane before the key.
 
 The lookup event of an error names the lowest live tree with an error, or the overflow entry
-(level 15, tree 0, slot 0) when no live tree has one. The overflow table marks its entry uncorrectable
-only after a scrub has found it so, and otherwise the event is correctable and its entry index goes to
-the scrubber as a hint, like a tree row's.
+(level 15, tree 0, slot 0) when no live tree has one. An overflow event is uncorrectable only when the
+entry carries a bad mark.
 
 A read token that names the lane leaves the merger one cycle after it arrives, on its own exit to the
 read-back unit with its op, completion tag and data. It never waits for the results ahead of it,
