@@ -4,7 +4,9 @@ from dataclasses import dataclass, field, replace
 from dv.model.commands import CmdStatus, Opcode, read
 from dv.model.readback import READ_ENTRIES, counter_problems, expect_read, read_size
 from dv.model.stats import flush_positions
-from dv.model.validate import READ_LEVEL_COUNTER
+from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
+
+from cocotb_coverage.coverage import CoverPoint
 
 from .bench import Agent
 from .export_ring import AXI_ID_READ
@@ -15,6 +17,18 @@ BURST_BYTES = 64
 FULL_STROBE = (1 << BEAT_BYTES) - 1
 RESP_OKAY = 0
 RESP_SLVERR = 2
+
+
+TABLES = {0: "root", READ_LEVEL_COUNTER: "counter", READ_LEVEL_LEAF: "leaf", READ_LEVEL_MAP: "map",
+          READ_LEVEL_OVERFLOW: "overflow"}
+
+
+@CoverPoint("read.table", xf=lambda level, outcome, found: TABLES.get(level, "node"),
+            bins=["root", "node", "leaf", "counter", "map", "overflow"])
+@CoverPoint("read.outcome", xf=lambda level, outcome, found: outcome, bins=["ok", "bus_error"])
+@CoverPoint("read.class", xf=lambda level, outcome, found: found, bins=[0, 1, 2])
+def sample_read(level, outcome, found):
+    pass
 
 
 @dataclass
@@ -237,9 +251,11 @@ class ReadBuffers(Agent):
                           f"offset {offset} was answered only in cycle {cycle}")
         if record.error_offsets:
             self.checked["bus error"] += 1
+            sample_read(record.level, "bus_error", None)
             return
 
         record.data = b"".join(record.bursts[offset][0] for offset in offsets)
+        sample_read(record.level, "ok", int.from_bytes(record.data[-4:], "little") & 3)
         model = self.env.host.model
         token = model.tokens[expected.position]
         if token.op != Opcode.READ or token.cmd_id != expected.cmd_id:
