@@ -391,12 +391,15 @@ class OverflowMegaflowTest(OverflowTest):
 
         # the directed megaflow has a holed destination-port mask, so it takes two rules in a tree and one
         # overflow entry, and overlaps none of the set
-        while True:
-            value = Key(ctx=rng.getrandbits(32), dst_port=0x0050, proto=47)
-            mask = Key(ctx=0xFFFFFFFF, dst_port=0xFEFF, proto=0xFF)
+        mask = Key(ctx=0xFFFFFFFF, src_addr=0xFFFF << 112, dst_addr=0xFFFF << 112, dst_port=0xFEFF, proto=0xFF)
+        for _ in range(1000):
+            value = Key(ctx=rng.getrandbits(32), src_addr=rng.getrandbits(16) << 112,
+                        dst_addr=rng.getrandbits(16) << 112, dst_port=0x0050, proto=47)
             moved = Megaflow(fresh(flow + 7, cfg), value, mask, expand(fresh(flow + 7, cfg), value, mask))
             if not any(megaflows_overlap(moved, other) for other in split.megaflows):
                 break
+        else:
+            bench.fail("no region for the moved megaflow clear of the random set")
         other_flow = fresh(moved.flow + 1, cfg)
         half = rule_megaflow(moved.entries[0])
         free = overflow_at(slots, cfg)
@@ -919,4 +922,57 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 1, lane, place_of(other))
                                                        for lane in LANES], since=start)
         env.elog.reset()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class OverflowScrubRaceTest(OverflowEccTest):
+    """An entry planted with a single-bit error and rewritten with another flow a few overflow writes
+    later, over and over while the scrubber runs, so that rewrites land between a scrub read of the entry
+    and its correction. Keys on the entry must never see the corrected old data after the rewrite."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(inject=True, scrub=1)
+        _, ports, _ = await self.install(env, rng)
+        index = 5
+        others = [other for other in range(env.cfg.ovf_entries) if other != index]
+        base = ports.held[index]
+        env.offer(MegaflowKeys(ports.held.values(), focus=[base], focus_ratio=0.7), 0.2)
+
+        # every plant has its own flow and bit, so every planted codeword differs
+        end = bench.cycle + 6000
+        planted = 0
+        while bench.cycle < end:
+            flow = 400 + planted % 200
+            planted_entry = replace(overflow_entry(base), flow=flow)
+            position = 10 + (planted * 37) % 680
+            commands = ovf_write(index, planted_entry, inject=[position])
+            for other in rng.sample(others, 3):
+                commands += ports.write(other)
+            commands += ovf_write(index, replace(overflow_entry(base), flow=flow + 200))
+            env.submit(commands)
+            planted += 1
+            while env.ring.outstanding > 24:
+                await bench.wait(4)
+        await env.wait_commands()
+        await bench.wait(1000)
+        await env.set_scrub(0)
+        env.stop_keys()
+        await env.drain()
+        await bench.wait(200)
+        env.check_answers()
+
+        corrected, _ = await env.ecc_counts()
+        entries, dropped = await env.read_log()
+        found = sum(entry.count + 1 for entry in entries
+                    if entry.location.source == SOURCE_SCRUB and entry.location.place() == place_of(index))
+        cancelled = found - corrected
+        self.logger.info("measured: %d plants, %d scrub reads found the entry, %d corrected, %d cancelled",
+                         planted, found, corrected, cancelled)
+        bench.check(dropped == 0, f"{dropped} error events dropped")
+        bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
         await env.check_final_stamp()
