@@ -529,6 +529,56 @@ class OverflowWriteRateTest(OverflowTest):
         await self.finish(env)
 
 
+@pyuvm.test()
+class OverflowResetTest(OverflowTest):
+    """Reset while overflow writes wait in the token and mask FIFOs of a lane that lags the other, then
+    overflow writes with new masks from the first cycle after it. No entry and no mask from before the
+    reset may survive it."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await self.begin(env)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(ports.fill())
+        saturate(env, PortEntryKeys(ports))
+
+        stall_outputs(env, (0,), bench.cycle + 2, 2000)
+        env.submit([command for _ in range(150) for command in ports.write(rng.randrange(env.cfg.ovf_entries))])
+        lead = 0
+        start = bench.cycle
+        while lead < env.cfg.max_batch // 2:
+            bench.check(bench.cycle - start < 1500, f"lane 1 lagged lane 0 by at most {lead} tokens")
+            lead = await env.read_counter(0, "tokens") - await env.read_counter(1, "tokens")
+        self.logger.info("measured: lane 0 %d tokens ahead of lane 1 at the reset", lead)
+        bench.check(env.ring.outstanding > 0, "the overflow writes had all completed before the reset")
+
+        # the first register accesses, doorbell and keys wait at the release
+        _, release, released = bench.schedule_reset(12)
+        await bench.wait_until(lambda: bench.in_reset, 4, "reset assertion")
+        env.monitors[0].pattern.stalls.clear()
+        env.ring.prepare()
+        for access in env.ring.configure_accesses(start=release):
+            env.regs.post(access)
+        await released.wait()
+        for source in env.sources:
+            bench.check(source.offered, f"no key offered on lane {source.lane} in the first cycle after reset")
+        env.ring.enabled = True
+        ports.held.clear()
+        env.submit(ports.fill())
+        hits = [board.answers.get(1, 0) for board in env.scoreboards]
+        await env.wait_init()
+        await env.wait_commands()
+        await self.keys_caught_up(env)
+        await bench.wait(200)
+        for board, before in zip(env.scoreboards, hits):
+            board.check_answers()
+            bench.check(board.answers.get(1, 0) > before, f"lane {board.lane} had no hit after the reset")
+        await self.finish(env)
+
+
 def overflow_row(bad):
     return BadRow(0, LEVEL_OVERFLOW, 0, bad.entry, bad.codeword, bad.correctable)
 
