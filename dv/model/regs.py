@@ -199,6 +199,9 @@ REGISTERS = (
     Register("ELOG_TIME", ELOG_TIME, "RO", _word("time")),
 )
 
+# status word at the end of a read's data: class of the row, or of counter bank 0, and class of bank 1
+READ_STATUS_FIELDS = (Field("class0", 0, 2), Field("class1", 2, 2))
+
 BY_NAME = {register.name: register for register in REGISTERS}
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 

@@ -3,11 +3,16 @@ import shutil
 import subprocess
 import tempfile
 from pathlib import Path
+from types import SimpleNamespace
 
 import pyuvm
 
-from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Key, Lengths, Opcode, Rule, fence, flush, map_write,
-                      node_write, nop, slot_write)
+from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Command, Completion, Key, Lengths, NodeKind, Opcode, Rule,
+                      fence, flush, map_write, node_write, nop, read, slot_write)
+from dv.model import readback as readmap
+from dv.model import validate
+from dv.model.commands import node_payload
+from dv.model.formats import KEY_WIDTH, LENGTHS_WIDTH, NODE_DATA_WIDTH, Node
 from dv.model import elog as elogmap
 from dv.model import regs as regmap
 from dv.model.elog import Location
@@ -35,9 +40,75 @@ def record_dw0(**fields):
     return int.from_bytes(record.to_bytes()[:4], "little")
 
 
+# command words and their fields in the model's packer
+COMMAND_FIELDS = {
+    "CMD_DW0_OPCODE": (0, "opcode"),
+    "CMD_DW0_CHAIN": (0, "chain"),
+    "CMD_DW0_ID": (0, "cmd_id"),
+    "CMD_DW1_TREE": (1, "tree"),
+    "CMD_DW1_LEVEL": (1, "level"),
+    "CMD_DW1_ROW": (1, "row"),
+    "CMD_DW1_SLOT": (1, "slot"),
+    "CMD_DW1_LANE": (1, "lane"),
+    "CMD_DW2_INJECT0": (2, "inject_pos0"),
+    "CMD_DW2_INJECT1": (2, "inject_pos1"),
+    "CMD_DW2_INJECT_COUNT": (2, "inject_count"),
+    "CMD_DW3_FLOW": (3, "flow"),
+    "CMD_DW3_VALID": (3, "valid"),
+}
+COMPLETION_FIELDS = {"CPL_DW0_ID": "cmd_id", "CPL_DW0_STATUS": "status", "CPL_DW0_OPCODE": "opcode",
+                     "CPL_DW0_PHASE": "phase"}
+NODE_FIELDS = {"NODE_DW5_KIND": "kind", "NODE_DW5_DIM": "dim", "NODE_DW5_CHILD": "child"}
+PAYLOAD_OFFSET = 16
+
+
+def dword(data, index):
+    return int.from_bytes(data[4 * index:4 * index + 4], "little")
+
+
+def layout_values():
+    """Shift and mask of every command, node and completion field, taken from the model's packers."""
+    masks = {}
+    for name, (index, attribute) in COMMAND_FIELDS.items():
+        masks[name] = dword(Command(**{"opcode": 0, attribute: -1}).to_bytes(), index)
+    for name, attribute in COMPLETION_FIELDS.items():
+        fields = {"cmd_id": 0, "status": 0, "opcode": 0, "phase": 0, attribute: -1}
+        masks[name] = dword(Completion(**fields).to_bytes(), 0)
+    widest = Node.unpack((1 << NODE_DATA_WIDTH) - 1)
+    for name, attribute in NODE_FIELDS.items():
+        node = SimpleNamespace(**{"kind": 0, "dim": 0, "threshold": 0, "child": 0,
+                                  attribute: int(getattr(widest, attribute))})
+        masks[name] = dword(node_payload(node), 1)
+    for field in regmap.READ_STATUS_FIELDS:
+        masks[f"READ_STATUS_{field.name.upper()}"] = field.mask
+    values = {}
+    for name, mask in masks.items():
+        values[f"{name}_SHIFT"] = (mask & -mask).bit_length() - 1
+        values[f"{name}_MASK"] = mask
+    return values
+
+
 def header_values():
     """Constants of the header that belong to no single register, from the model."""
     values = {
+        **layout_values(),
+        "MAP_DW4_LIVE_MASK": dword(map_write(-1).payload, 0),
+        "READ_DW4_ADDR_MASK": dword(read(0, 0, 0, 0, 0, -1).payload, 0) & ~(readmap.READ_BYTES - 1),
+        "VALUE_OFFSET": PAYLOAD_OFFSET,
+        "VALUE_BYTES": KEY_WIDTH // 8,
+        "LENGTHS_OFFSET": PAYLOAD_OFFSET + KEY_WIDTH // 8,
+        "LENGTHS_BYTES": LENGTHS_WIDTH // 8,
+        "READ_LEVEL_LEAF": validate.READ_LEVEL_LEAF,
+        "READ_LEVEL_COUNTERS": validate.READ_LEVEL_COUNTER,
+        "READ_LEVEL_TREE_MAP": validate.READ_LEVEL_MAP,
+        "READ_LEVEL_OVERFLOW": validate.READ_LEVEL_OVERFLOW,
+        "READ_BUFFER_ALIGN": readmap.READ_BYTES,
+        "READ_BYTES": readmap.READ_BYTES,
+        "READ_OVERFLOW_BYTES": readmap.OVERFLOW_READ_BYTES,
+        "READ_BANK1_BIT": readmap.BANK1_BIT,
+        "READ_CLASS_CLEAN": readmap.CLASS_CLEAN,
+        "READ_CLASS_CORRECTABLE": readmap.CLASS_CORRECTABLE,
+        "READ_CLASS_UNCORRECTABLE": readmap.CLASS_UNCORRECTABLE,
         "CMD_ENTRY_BYTES": CMD_BYTES,
         "CPL_ENTRY_BYTES": CPL_BYTES,
         "EXP_ENTRY_BYTES": RECORD_BYTES,
@@ -56,6 +127,8 @@ def header_values():
         "EXP_DW0_ERROR": record_dw0(error=1),
         "EXP_DW0_PHASE": record_dw0(phase=1),
     }
+    for kind in NodeKind:
+        values[f"NODE_{kind.name}"] = int(kind)
     for opcode in Opcode:
         values[f"OP_{opcode.name}"] = int(opcode)
     for status in CmdStatus:
