@@ -206,7 +206,7 @@ def check_header(header):
 
     def expect(name, got, value):
         if got is not None and got != value:
-            problems.append(f"{PREFIX}{name} is {got:#x}, the register table gives {value:#x}")
+            problems.append(f"{PREFIX}{name} is {got:#x}, the model gives {value:#x}")
 
     codes = {access: take(f"ACCESS_{access}") for access in ACCESS_CODES}
     if len(set(codes.values())) != len(codes):
