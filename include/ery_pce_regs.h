@@ -335,6 +335,79 @@
 #define ERY_PCE_EXP_DW0_ERROR              0x00010000u
 #define ERY_PCE_EXP_DW0_PHASE              0x80000000u
 
+/* command entry, 64 bytes; common words dw0 to dw3 */
+#define ERY_PCE_CMD_DW0_OPCODE_SHIFT       0
+#define ERY_PCE_CMD_DW0_OPCODE_MASK        0x000000FFu
+#define ERY_PCE_CMD_DW0_CHAIN_SHIFT        8
+#define ERY_PCE_CMD_DW0_CHAIN_MASK         0x00000100u
+#define ERY_PCE_CMD_DW0_ID_SHIFT           16
+#define ERY_PCE_CMD_DW0_ID_MASK            0xFFFF0000u
+#define ERY_PCE_CMD_DW1_TREE_SHIFT         0
+#define ERY_PCE_CMD_DW1_TREE_MASK          0x0000000Fu
+#define ERY_PCE_CMD_DW1_LEVEL_SHIFT        4
+#define ERY_PCE_CMD_DW1_LEVEL_MASK         0x000000F0u
+#define ERY_PCE_CMD_DW1_ROW_SHIFT          8
+#define ERY_PCE_CMD_DW1_ROW_MASK           0x00FFFF00u
+#define ERY_PCE_CMD_DW1_SLOT_SHIFT         24
+#define ERY_PCE_CMD_DW1_SLOT_MASK          0x07000000u
+#define ERY_PCE_CMD_DW1_LANE_SHIFT         27
+#define ERY_PCE_CMD_DW1_LANE_MASK          0x08000000u
+#define ERY_PCE_CMD_DW2_INJECT0_SHIFT      0
+#define ERY_PCE_CMD_DW2_INJECT0_MASK       0x000003FFu
+#define ERY_PCE_CMD_DW2_INJECT1_SHIFT      16
+#define ERY_PCE_CMD_DW2_INJECT1_MASK       0x03FF0000u
+#define ERY_PCE_CMD_DW2_INJECT_COUNT_SHIFT 30
+#define ERY_PCE_CMD_DW2_INJECT_COUNT_MASK  0xC0000000u
+#define ERY_PCE_CMD_DW3_FLOW_SHIFT         0
+#define ERY_PCE_CMD_DW3_FLOW_MASK          0x0000FFFFu
+#define ERY_PCE_CMD_DW3_VALID_SHIFT        16
+#define ERY_PCE_CMD_DW3_VALID_MASK         0x00010000u
+
+/* payloads: node write dw4 and dw5, tree-map write dw4, read buffer dw4 and dw5 */
+#define ERY_PCE_NODE_DW5_KIND_SHIFT        0
+#define ERY_PCE_NODE_DW5_KIND_MASK         0x00000003u
+#define ERY_PCE_NODE_DW5_DIM_SHIFT         4
+#define ERY_PCE_NODE_DW5_DIM_MASK          0x000000F0u
+#define ERY_PCE_NODE_DW5_CHILD_SHIFT       16
+#define ERY_PCE_NODE_DW5_CHILD_MASK        0x07FF0000u
+#define ERY_PCE_NODE_EMPTY                 0u
+#define ERY_PCE_NODE_LEAF                  1u
+#define ERY_PCE_NODE_SPLIT_NODE            2u
+#define ERY_PCE_NODE_SPLIT_LEAF            3u
+#define ERY_PCE_MAP_DW4_LIVE_MASK          0x000001FFu
+#define ERY_PCE_READ_DW4_ADDR_MASK         0xFFFFFFC0u
+#define ERY_PCE_VALUE_OFFSET               16u
+#define ERY_PCE_VALUE_BYTES                42u
+#define ERY_PCE_LENGTHS_OFFSET             58u
+#define ERY_PCE_LENGTHS_BYTES              5u
+
+/* read levels and the read-back buffer */
+#define ERY_PCE_READ_LEVEL_LEAF            12u
+#define ERY_PCE_READ_LEVEL_COUNTERS        13u
+#define ERY_PCE_READ_LEVEL_TREE_MAP        14u
+#define ERY_PCE_READ_LEVEL_OVERFLOW        15u
+#define ERY_PCE_READ_BUFFER_ALIGN          64u
+#define ERY_PCE_READ_BYTES                 64u
+#define ERY_PCE_READ_OVERFLOW_BYTES        128u
+#define ERY_PCE_READ_BANK1_BIT             256u
+#define ERY_PCE_READ_STATUS_CLASS0_SHIFT   0
+#define ERY_PCE_READ_STATUS_CLASS0_MASK    0x00000003u
+#define ERY_PCE_READ_STATUS_CLASS1_SHIFT   2
+#define ERY_PCE_READ_STATUS_CLASS1_MASK    0x0000000Cu
+#define ERY_PCE_READ_CLASS_CLEAN           0u
+#define ERY_PCE_READ_CLASS_CORRECTABLE     1u
+#define ERY_PCE_READ_CLASS_UNCORRECTABLE   2u
+
+/* completion entry, 16 bytes */
+#define ERY_PCE_CPL_DW0_ID_SHIFT           0
+#define ERY_PCE_CPL_DW0_ID_MASK            0x0000FFFFu
+#define ERY_PCE_CPL_DW0_STATUS_SHIFT       16
+#define ERY_PCE_CPL_DW0_STATUS_MASK        0x00FF0000u
+#define ERY_PCE_CPL_DW0_OPCODE_SHIFT       24
+#define ERY_PCE_CPL_DW0_OPCODE_MASK        0x7F000000u
+#define ERY_PCE_CPL_DW0_PHASE_SHIFT        31
+#define ERY_PCE_CPL_DW0_PHASE_MASK         0x80000000u
+
 /* command opcodes, dw0 bits 7:0 */
 #define ERY_PCE_OP_NOP                     0x00u
 #define ERY_PCE_OP_NODE_WR                 0x01u
