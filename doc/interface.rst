@@ -1566,7 +1566,7 @@ therefore ignored.
      - ELOG_POP
      - WO
      - 
-     - any write removes the oldest entry, whatever its data and strobes
+     - any write removes the oldest entry, whatever its data and strobes, and a read returns zero
    * - 0x208
      - ELOG_LOC
      - RO
