@@ -3,9 +3,12 @@ import random
 import pyuvm
 
 from dv.gen.table1 import table1_build, table1_keys
-from dv.model import Rule
+from dv.model import Key, Lengths, Node, NodeKind, OverflowEntry, Rule, node_write, ovf_write, slot_write
 from dv.model import regs as regmap
+from dv.model.formats import pack_key
+from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
 from dv.tb import EryTest
+from dv.tb.readback import ReadBuffers
 from dv.tests.test_update import BatchTooLongTest
 
 LATENCY_LIMIT = 48
@@ -55,6 +58,49 @@ class FullSizeLatencyTest(EryTest):
             env.bench.check(list(seen) == [env.latency],
                             f"lane {board.lane}: latencies {sorted(seen)}, expected only {env.latency}")
 
+
+@pyuvm.test()
+class FullSizeReadTest(EryTest):
+    """Reads at the ends of the full-size tables: the last node level and row, the last leaf row and
+    slot, the last flow's counters and the last overflow entry, in both lanes."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        bench.check(env.size == 0, f"this test runs at the full size, SIZE is {env.size}")
+        await env.ring.configure()
+        buffers = ReadBuffers(env)
+        builder, result = table1_build(env.cfg)
+        await env.load(result.commands)
+        env.push_keys(table1_keys(seed=env.seed), 0)
+
+        spare = cfg.spare
+        last_level, last_row, last_leaf = cfg.levels, cfg.rows(cfg.levels) - 1, cfg.leaf_rows - 1
+        last_entry, last_flow = cfg.ovf_entries - 1, cfg.flows - 1
+        rule = Rule(last_flow, Key(src_port=0xFEDC), Lengths(src_port=16))
+        entry = OverflowEntry(1, last_flow, pack_key(Key(src_port=0xFEDC, ctx=0xFFFF0000)),
+                              pack_key(Key(src_port=0xFFFF, ctx=0xFFFFFFFF)))
+        places = [(spare, 0, 0, 0), (spare, last_level, last_row, 0), (spare, READ_LEVEL_LEAF, last_leaf, 7),
+                  (0, READ_LEVEL_COUNTER, last_flow, 0), (0, READ_LEVEL_COUNTER, 3, 0), (0, READ_LEVEL_MAP, 0, 0),
+                  (0, READ_LEVEL_OVERFLOW, last_entry, 0)]
+        writes = [node_write(spare, 0, 0, Node(NodeKind.SPLIT_LEAF, 9, 0x8000, last_leaf - 1)),
+                  node_write(spare, last_level, last_row, Node(NodeKind.LEAF, 0, 0, last_leaf)),
+                  slot_write(spare, last_leaf, 7, rule)] + ovf_write(last_entry, entry)
+        for lane in (0, 1):
+            for place in places:
+                buffers.command(*place, lane)
+        env.submit(writes)
+        for lane in (0, 1):
+            for place in places:
+                buffers.command(*place, lane)
+        await env.wait_commands()
+        await env.drain()
+        buffers.check_counters()
+        bench.check(not buffers.outstanding() and sum(buffers.checked.values()) == 4 * len(places),
+                    f"reads checked: {buffers.summary()}")
+        self.logger.info("reads checked by kind: %s", buffers.summary())
 
 
 # the largest batch is 64 tokens at this size, against 16 in the update suite
