@@ -451,9 +451,9 @@ class ReadErrorTest(ReadTest):
 
 @pyuvm.test()
 class ReadScrubTest(ReadTest):
-    """Reads of rows with a single error while the scrubber corrects them: each read returns the planted
-    codeword with its event or the corrected one, never the planted one again in that lane, and the
-    reads leave the scrubber's corrections and counts alone."""
+    """Reads of a node, a rule slot and an overflow entry with a single error while the scrubber corrects
+    them: each read returns the planted codeword with its event or the corrected one, never the planted
+    one again in that lane, and the reads leave the scrubber's corrections and counts alone."""
 
     budget = 40_000
 
@@ -493,6 +493,33 @@ class ReadScrubTest(ReadTest):
         corrected, _ = await env.ecc_counts()
         bench.check(corrected == 4, f"ECC_CORRECTED reads {corrected}, two rows in two lanes")
         await self.check_read_log(env, buffers.events, others=True)
+
+        # an overflow entry is corrected in place, and its error fails every key, so keys stop first
+        buffers.events.clear()
+        env.stop_keys()
+        await env.drain()
+        entry_index = 9
+        entry = OverflowEntry(1, 902, pack_key(Key(src_port=0x2346)), pack_key(Key(src_port=0xFFFF)))
+        await env.load(ovf_write(entry_index, entry, inject=[500]))
+        scrubbed = buffers.checked["scrubbed"]
+        for index in range(30):
+            if index == 6:
+                await env.set_scrub(6)
+            buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, rng.randrange(2))
+            await bench.wait(rng.randrange(10, 60))
+        await env.set_scrub(0)
+        last = [buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, lane) for lane in (0, 1)]
+        await env.wait_commands()
+        await bench.wait(100)
+        for record in last:
+            _, status = split_image(record.data)
+            bench.check(status == 0, f"{record.name()}: status word {status:#x} after the scrubber ran")
+        bench.check(buffers.checked["scrubbed"] - scrubbed >= 2 and buffers.events,
+                    f"overflow reads with and without the error: {buffers.summary()}")
+        corrected, _ = await env.ecc_counts()
+        bench.check(corrected == 6, f"ECC_CORRECTED reads {corrected}, the overflow entry corrected in two lanes")
+        await self.check_read_log(env, buffers.events, others=True)
+        await env.load(ovf_write(entry_index, entry))
         await self.finish(env)
 
 
