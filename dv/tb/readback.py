@@ -1,24 +1,19 @@
 from collections import Counter
 from dataclasses import dataclass, field, replace
 
+from cocotb_coverage.coverage import CoverPoint
+
 from dv.model.commands import CmdStatus, Opcode, read
 from dv.model.readback import READ_ENTRIES, counter_problems, expect_read, read_size
 from dv.model.stats import flush_positions
 from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
 
-from cocotb_coverage.coverage import CoverPoint
-
 from .bench import Agent
-from .export_ring import AXI_ID_READ
+from .export_ring import AXI_ID_READ, SIZE_READ
 
-SIZE_READ = 5
 BEAT_BYTES = 32
 BURST_BYTES = 64
 FULL_STROBE = (1 << BEAT_BYTES) - 1
-RESP_OKAY = 0
-RESP_SLVERR = 2
-
-
 TABLES = {0: "root", READ_LEVEL_COUNTER: "counter", READ_LEVEL_LEAF: "leaf", READ_LEVEL_MAP: "map",
           READ_LEVEL_OVERFLOW: "overflow"}
 
@@ -245,7 +240,7 @@ class ReadBuffers(Agent):
         for offset in offsets:
             if offset not in record.responses:
                 self.fail(f"{where} completed before the response to its data write at offset {offset}")
-            resp, cycle = record.responses[offset]
+            _, cycle = record.responses[offset]
             if cycle >= expected.issued:
                 self.fail(f"{where}: completion write issued in cycle {expected.issued}, but the data write at "
                           f"offset {offset} was answered only in cycle {cycle}")
