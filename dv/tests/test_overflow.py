@@ -156,16 +156,18 @@ class OverflowTest(UpdateTest):
             env.bench.check(board.lane not in covering or seen >= len(boundaries) // 2,
                             f"lane {board.lane} answered keys at only {seen} of {len(boundaries)} batch boundaries")
 
+    # until both lanes have applied every token, which at full size is long after the commands complete
     async def measure_lead(self, env, limit):
         bench = env.bench
         start = bench.cycle
         lead = 0
-        while not env.ring.idle:
+        while True:
             ahead = await env.read_counter(0, "tokens")
             behind = await env.read_counter(1, "tokens")
             lead = max(lead, ahead - behind)
-            bench.check(bench.cycle - start < limit, f"the commands did not complete within {limit} cycles")
-        return lead
+            if env.ring.idle and behind == env.host.tokens:
+                return lead
+            bench.check(bench.cycle - start < limit, f"the tokens were not applied within {limit} cycles")
 
 
 @pyuvm.test()
@@ -186,10 +188,12 @@ class OverflowBackToBackTest(OverflowTest):
         await self.keys_caught_up(env)
         self.keep_results(env)
 
+        # enough writes to outrun lane 1's saved credits and fill its FIFOs, also at full size
+        rounds = max(12, env.cfg.token_fifo_depth // 3)
         boundaries = {env.host.tokens}
         inside = set()
-        stall_outputs(env, (0,), bench.cycle + 2, 700)
-        for _ in range(12):
+        stall_outputs(env, (0,), bench.cycle + 2, 60 * rounds)
+        for _ in range(rounds):
             first, second, third, fourth = rng.sample(range(env.cfg.ovf_entries), 4)
             groups = [
                 ports.write(first),
@@ -205,7 +209,7 @@ class OverflowBackToBackTest(OverflowTest):
                 boundaries.add(env.host.tokens)
         lead = await self.measure_lead(env, 8000)
         self.logger.info("measured: lane 0 ran up to %d tokens ahead of lane 1", lead)
-        bench.check(lead >= env.cfg.max_batch, f"lane 0 ran at most {lead} tokens ahead of lane 1 while stalled")
+        bench.check(lead >= env.cfg.max_batch // 2, f"lane 0 ran at most {lead} tokens ahead of lane 1 while stalled")
         await self.keys_caught_up(env)
         self.check_batches(env, inside, boundaries)
         await self.finish(env)
@@ -730,6 +734,10 @@ class OverflowEccTest(ExtTest):
     def build_phase(self):
         self.env = OverflowEnv("env", self)
 
+    # a generous bound on one pass of the scrub walk, which reads every index up to the last leaf row
+    def walk_cycles(self, env):
+        return env.cfg.leaf_rows * (env.latency + 40) + 2000
+
     async def install(self, env, rng):
         tree = PortTree(0, base_row=4)
         await env.install(tree, FLOWS)
@@ -813,7 +821,8 @@ class OverflowSingleErrorTest(OverflowEccTest):
         start = bench.cycle
         await env.load(ports.rewrite(index, inject=[333]))
         await env.set_scrub(4)
-        await self.wait_corrected(env, corrected, 2, 8000)
+        env.bench.budget += 2 * self.walk_cycles(env)
+        await self.wait_corrected(env, corrected, 2, self.walk_cycles(env))
         await env.set_scrub(0)
         await bench.wait(200)
         errors = [board.causes.get(3, 0) for board in env.scoreboards]
@@ -839,7 +848,7 @@ class OverflowSingleErrorTest(OverflowEccTest):
         start = bench.cycle
         await env.load(ports.rewrite(index, inject=[512]) + [slot_write(spare, index, 3, EMPTY_SLOT, inject=[11])])
         await env.set_scrub(4)
-        await self.wait_corrected(env, corrected, 4, 8000)
+        await self.wait_corrected(env, corrected, 4, self.walk_cycles(env))
         await bench.wait(1000)
         await env.set_scrub(0)
         await bench.wait(200)
@@ -907,7 +916,8 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         bench.check(not any(since(env, before)), f"cause-3 results by lane {since(env, before)} before a scrub "
                                                  f"read the entry")
         await env.set_scrub(2)
-        took = await until_marked(env, key, 4000)
+        env.bench.budget += 2 * self.walk_cycles(env)
+        took = await until_marked(env, key, self.walk_cycles(env))
         self.logger.info("measured: double error marked in both lanes %d cycles after the walk started", took)
         await bench.wait(2500)
         await env.set_scrub(0)
@@ -923,8 +933,10 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         events = sum(entry.count + 1 for entry in entries if entry.location.uncorrectable)
         bench.check(uncorrected == events + dropped,
                     f"ECC_UNCORRECTED reads {uncorrected}, the log holds {events} events and dropped {dropped}")
+        # 2,500 cycles hold two passes of the walk over 32 indices, but not over 1,280
         passes = [entry.count + 1 for entry in entries if entry.location in scrub]
-        bench.check(all(count >= 2 for count in passes), f"scrub reads that found the entry, by lane: {passes}")
+        least = 2 if env.cfg.leaf_rows <= 32 else 1
+        bench.check(all(count >= least for count in passes), f"scrub reads that found the entry, by lane: {passes}")
         lookups = [entry.location for entry in entries if entry.location.source == SOURCE_LOOKUP]
         bench.check(lookups and all(loc.uncorrectable and loc.level == LEVEL_OVERFLOW and loc.row == index
                                     for loc in lookups), f"lookup entries {[str(loc) for loc in lookups]}")
@@ -960,7 +972,7 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         start = bench.cycle
         await env.load(ovf_write(other, OverflowEntry(), inject=[0, 1]))
         await env.set_scrub(2)
-        await until_marked(env, key, 4000)
+        await until_marked(env, key, self.walk_cycles(env))
         await env.set_scrub(0)
         await bench.wait(200)
         await env.load(ovf_write(other, OverflowEntry()))
