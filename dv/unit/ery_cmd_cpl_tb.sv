@@ -15,6 +15,13 @@ module ery_cmd_cpl_tb #(
     input  logic         read_done_valid,
     input  logic [  6:0] read_done_tag,
     input  logic         read_done_error,
+    input  logic [  1:0] release_valid,
+    input  logic [  2:0] release_op,
+    input  logic         flush_done_valid,
+    input  logic         flush_error,
+    input  logic [ 31:0] flush_packets,
+    input  logic [ 63:0] flush_bytes,
+    output logic         barrier_done,
     output logic [  3:0] awid,
     output logic [ 63:0] awaddr,
     output logic [  7:0] awlen,
@@ -40,15 +47,15 @@ module ery_cmd_cpl_tb #(
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
 
-  ery_pkg::reg_cfg_t          reg_cfg;
-  ery_pkg::cpl_t              record;
-  ery_pkg::token_exit_t [1:0] release_i;
-  logic                       barrier_done;
-  logic                       cmd_rejected;
-  logic                       cpl_write_error;
-  logic                       awlock;
-  logic                 [3:0] awcache;
-  logic                 [2:0] awprot;
+  ery_pkg::reg_cfg_t            reg_cfg;
+  ery_pkg::cpl_t                record;
+  ery_pkg::token_exit_t   [1:0] release_i;
+  ery_pkg::flush_counts_t       flush_counts;
+  logic                         cmd_rejected;
+  logic                         cpl_write_error;
+  logic                         awlock;
+  logic                   [3:0] awcache;
+  logic                   [2:0] awprot;
 
   always_comb begin
     reg_cfg               = '0;
@@ -63,7 +70,14 @@ module ery_cmd_cpl_tb #(
     record.ovf_pair       = cpl_pair;
   end
 
-  assign release_i = '0;
+  always_comb begin
+    release_i            = '0;
+    release_i[0].op      = ery_pkg::token_op_e'(release_op);
+    release_i[1].op      = ery_pkg::token_op_e'(release_op);
+    flush_counts.error   = flush_error;
+    flush_counts.packets = flush_packets;
+    flush_counts.bytes   = flush_bytes;
+  end
 
   // the testbench pushes records past cpl_credit on purpose, to check that the writer stops at a
   // full ring by itself, so the check of the fetch's promise is turned off
@@ -78,10 +92,10 @@ module ery_cmd_cpl_tb #(
       .cpl_valid        (cpl_valid),
       .cpl_ready        (cpl_ready),
       .cpl_data         (record),
-      .release_valid    (2'b00),
+      .release_valid    (release_valid),
       .release_i        (release_i),
-      .flush_done_valid (1'b0),
-      .flush_done_counts('0),
+      .flush_done_valid (flush_done_valid),
+      .flush_done_counts(flush_counts),
       .read_done_valid  (read_done_valid),
       .read_done_tag    (read_done_tag),
       .read_done_error  (read_done_error),

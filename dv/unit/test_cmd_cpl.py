@@ -16,14 +16,18 @@ OPCODES = [op for op in range(0x80) if op not in (OP_FENCE, OP_READ, OP_FLUSH)]
 STATUSES = list(range(0x13))
 ST_OK = 0x00
 ST_BUS_ERROR = 0x11
+ST_COUNT_ERROR = 0x12
+TOKEN_FENCE = 4
+TOKEN_FLUSH = 6
 CPL_ENTRIES = 128
 WATCHDOG_CYCLES = 3000
 SEED_OFFSET = 1000 * (int(os.environ.get("COCOTB_RANDOM_SEED", "1")) - 1)
 
 
 def entry_of(record, phase):
-    cmd_id, status, opcode = record
-    return cmd_id | (status << 16) | (opcode << 24) | (phase << 31)
+    cmd_id, status, opcode = record[:3]
+    packets, count_bytes = record[3:] if len(record) > 3 else (0, 0)
+    return cmd_id | (status << 16) | (opcode << 24) | (phase << 31) | (packets << 32) | (count_bytes << 64)
 
 
 class CompletionBench:
@@ -56,6 +60,13 @@ class CompletionBench:
         self.read_errors = 0
         self.pairs = 0
         self.accepted_pulses = 0
+        self.barrier_rate = 0.0
+        self.barrier_delay = (1, 1)
+        self.barrier_open = None
+        self.barrier_events = []
+        self.barrier_due = {}
+        self.barriers = 0
+        self.barrier_done_pulses = 0
 
     async def start(self):
         dut = self.dut
@@ -70,6 +81,12 @@ class CompletionBench:
         dut.read_done_valid.value = 0
         dut.read_done_tag.value = 0
         dut.read_done_error.value = 0
+        dut.release_valid.value = 0
+        dut.release_op.value = TOKEN_FENCE
+        dut.flush_done_valid.value = 0
+        dut.flush_error.value = 0
+        dut.flush_packets.value = 0
+        dut.flush_bytes.value = 0
         dut.awready.value = 0
         dut.wready.value = 0
         dut.bid.value = ID_CPL
@@ -110,6 +127,9 @@ class CompletionBench:
             if self.records[number][2] == OP_READ and self.records[number][1] in (ST_OK, ST_BUS_ERROR) \
                     and number not in self.reads_done:
                 raise CheckError(f"read completion {number} written before its read-back answered")
+            if self.barrier_due.get(number, 0):
+                raise CheckError(f"fence or flush completion {number} written with {self.barrier_due[number]} "
+                                 f"releases or counts still due")
 
             # full when one more entry would make CPL_TAIL equal CPL_HEAD
             unconsumed = number - self.consumed
@@ -155,18 +175,62 @@ class CompletionBench:
         dut.read_done_error.value = int(error)
         self.reads_done.add(number)
 
+    def drive_barrier_events(self):
+        """Lane releases and flush counts of the open fence or flush, each in its own due cycle."""
+        dut = self.dut
+        release = [0, 0]
+        flush = None
+        for event in [event for event in self.barrier_events if event[0] <= self.cycle]:
+            _, number, kind, value = event
+            if kind == "release" and not release[value]:
+                release[value] = 1
+            elif kind == "flush" and flush is None:
+                flush = value
+            else:
+                continue
+            self.barrier_events.remove(event)
+            self.barrier_due[number] -= 1
+        dut.release_valid.value = release[0] | release[1] << 1
+        dut.flush_done_valid.value = int(flush is not None)
+        if flush is not None:
+            dut.flush_error.value, dut.flush_packets.value, dut.flush_bytes.value = flush
+
+    def next_barrier(self, number):
+        """A fence or flush whose releases and counts come at random, before or after it reaches the head."""
+        flush = self.rng.random() < 0.5
+        low, high = self.barrier_delay
+        events = [(self.cycle + self.rng.randint(low, high), number, "release", lane) for lane in (0, 1)]
+        packets, count_bytes, error = 0, 0, False
+        if flush:
+            packets, count_bytes = self.rng.getrandbits(32), self.rng.getrandbits(64)
+            error = self.rng.random() < 0.3
+            events.append((self.cycle + self.rng.randint(low, high), number, "flush", (int(error), packets,
+                                                                                         count_bytes)))
+        self.barrier_events += events
+        self.barrier_due[number] = len(events)
+        self.barrier_open = number
+        self.barriers += 1
+        self.dut.release_op.value = TOKEN_FLUSH if flush else TOKEN_FENCE
+        record = (self.rng.getrandbits(16), ST_OK, OP_FLUSH if flush else OP_FENCE)
+        final = (record[0], ST_COUNT_ERROR if error else ST_OK, record[2], packets, count_bytes)
+        return record, final
+
     def next_record(self):
         """A random record, or a read whose final status depends on its read-back answer."""
         number = len(self.records)
+        if self.barrier_open is None and self.rng.random() < self.barrier_rate:
+            record, final = self.next_barrier(number)
+            return record, final, 0
         if self.rng.random() < self.read_rate:
             error = self.rng.random() < 0.3
             self.reads += 1
             self.read_errors += error
             self.reads_due.append((self.cycle + self.rng.randint(*self.read_delay), number, error))
-            return (self.rng.getrandbits(16), ST_OK, OP_READ), (ST_BUS_ERROR if error else ST_OK), 0
+            record = (self.rng.getrandbits(16), ST_OK, OP_READ)
+            return record, (record[0], ST_BUS_ERROR if error else ST_OK, OP_READ), 0
         record = (self.rng.getrandbits(16), self.rng.choice(STATUSES), self.rng.choice(OPCODES))
         pair = int(self.rng.random() < self.pair_rate)
-        return record, record[1], pair
+        return record, record, pair
 
     # host consumer
     def consume(self, count):
@@ -190,20 +254,27 @@ class CompletionBench:
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
             self.accepted_pulses += read(dut.cpl_accepted)
+            if read(dut.barrier_done):
+                if self.barrier_open is None or self.barrier_due[self.barrier_open]:
+                    raise CheckError(f"barrier_done with fence or flush {self.barrier_open} still waiting for "
+                                     f"its releases or counts")
+                self.barrier_open = None
+                self.barrier_done_pulses += 1
             written_before = self.written
 
             # producer ignores the credit
             push = len(self.records) < total and read(dut.cpl_ready) and self.rng.random() < push_rate
             dut.cpl_valid.value = int(push)
             if push:
-                record, final_status, pair = self.next_record()
+                record, final, pair = self.next_record()
                 dut.cpl_cmd_id.value = record[0]
                 dut.cpl_status.value = record[1]
                 dut.cpl_opcode.value = record[2]
                 dut.cpl_pair.value = pair
                 self.pairs += pair
-                self.records.append((record[0], final_status, record[2]))
+                self.records.append(final)
             self.drive_read_done()
+            self.drive_barrier_events()
 
             awready = int(self.rng.random() < 0.7)
             wready = int(self.rng.random() < 0.7)
@@ -227,21 +298,25 @@ class CompletionBench:
             if self.cycle - last_progress > WATCHDOG_CYCLES + hold_range[1]:
                 raise CheckError(f"no completion written for {WATCHDOG_CYCLES} cycles after {self.written}")
 
-        await FallingEdge(dut.clk)
-        dut.cpl_valid.value = 0
+        # the drain keeps driving the write responses from its first cycle, so that a response raised in
+        # the last cycle above is held for exactly one cycle
         for _ in range(self.latency + 20):
             await FallingEdge(dut.clk)
+            dut.cpl_valid.value = 0
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
             self.accepted_pulses += read(dut.cpl_accepted)
             self.drive_response()
             self.drive_read_done()
+            self.drive_barrier_events()
 
         if self.written != total or self.responded != total or self.written_pulses != total:
             raise CheckError(f"{self.written} written, {self.responded} answered, {self.written_pulses} "
                              f"cpl_written pulses for {total} completions")
         if read(dut.cpl_tail) != total % self.size or not read(dut.idle):
-            raise CheckError(f"CPL_TAIL is {read(dut.cpl_tail)} after {total} completions")
+            raise CheckError(f"CPL_TAIL is {read(dut.cpl_tail)} after {total} completions, idle {read(dut.idle)}")
+        if self.barrier_done_pulses != self.barriers:
+            raise CheckError(f"{self.barrier_done_pulses} barrier_done pulses for {self.barriers} fences and flushes")
         if self.accepted_pulses != total + self.pairs:
             raise CheckError(f"{self.accepted_pulses} cpl_accepted pulses for {total} records, {self.pairs} of them "
                              f"overflow pairs")
@@ -343,3 +418,17 @@ async def test_cpl_reset_forgets_reads(dut):
         await step()
     if written != [0x20, 0x21]:
         raise CheckError(f"completions {[hex(w) for w in written]} written after the read's answer")
+
+
+@cocotb.test()
+async def test_cpl_fences_and_flushes(dut):
+    """fences and flushes released by both lanes and counted before or after they reach the head"""
+    bench = CompletionBench(dut, seed=26, base=0x5000, size_log2=8, latency=8)
+    bench.barrier_rate = 0.2
+    bench.barrier_delay = (0, 60)
+    bench.read_rate = 0.1
+    bench.read_delay = (1, 100)
+    await bench.start()
+    await bench.run(total=2000, hold_range=(0, 30), consume_range=(10, 60), push_rate=0.8)
+    if bench.barriers < 10:
+        raise CheckError(f"only {bench.barriers} fences and flushes")
