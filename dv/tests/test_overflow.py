@@ -550,7 +550,8 @@ class OverflowResetTest(OverflowTest):
         saturate(env, PortEntryKeys(ports))
 
         stall_outputs(env, (0,), bench.cycle + 2, 2000)
-        env.submit([command for _ in range(150) for command in ports.write(rng.randrange(env.cfg.ovf_entries))])
+        writes = max(150, 3 * env.cfg.token_fifo_depth)
+        env.submit([command for _ in range(writes) for command in ports.write(rng.randrange(env.cfg.ovf_entries))])
         lead = 0
         start = bench.cycle
         while lead < env.cfg.max_batch // 2:
