@@ -533,6 +533,72 @@ class OverflowWriteRateTest(OverflowTest):
         await self.finish(env)
 
 
+def with_extra(commands, index, extra):
+    commands[index].extra |= extra
+    return commands
+
+
+@pyuvm.test()
+class OverflowRollbackTest(OverflowTest):
+    """Batches that mix overflow and rule-slot writes and fail at an overflow pair, at a rule-slot write
+    or on a failed fetch of an OVF_MASK entry, each followed by good overflow writes. A rolled-back mask
+    left in either lane's mask FIFO would pair with a later write and change its keys' answers."""
+
+    budget = 40_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        cfg = env.cfg
+        await self.begin(env)
+        env.ring.strict_status = False
+        table = PortTable(cfg, per_tree=4)
+        ports = OverflowPorts(cfg, rng)
+        await env.load(table.roots() + table.fill() + ports.fill())
+        saturate(env, PortEntryKeys(ports, table))
+
+        def drafts(count):
+            return [command for _ in range(count) for command in ports.write(rng.randrange(cfg.ovf_entries), draft=True)]
+
+        def good(count):
+            return [command for _ in range(count) for command in ports.write(rng.randrange(cfg.ovf_entries))]
+
+        bad_entry = ovf_write(cfg.ovf_entries, overflow_entry(ports.megaflow(0)))
+        bad_flow = ovf_write(1, replace(overflow_entry(ports.megaflow(1)), flow=cfg.flows))
+        reserved_mask = with_extra(drafts(1), 1, 1 << 32)
+        unpaired = [ovf_write(2, overflow_entry(ports.megaflow(2)))[0], nop()]
+        failing = [
+            (drafts(2) + table.rewrites(1, rng, draft=True) + drafts(1) + bad_entry,
+             [ABORTED] * 4 + [CmdStatus.BAD_ROW]),
+            (drafts(3) + bad_flow + drafts(2), [ABORTED] * 3 + [CmdStatus.BAD_FLOW] + [ABORTED] * 2),
+            (drafts(2) + reserved_mask + table.rewrites(2, rng, draft=True),
+             [ABORTED] * 2 + [CmdStatus.RESERVED] + [ABORTED] * 2),
+            (drafts(cfg.max_batch - 1) + table.rewrites(1, rng, draft=True) + drafts(1),
+             [ABORTED] * cfg.max_batch + [CmdStatus.BATCH_TOO_LONG]),
+            (drafts(2) + unpaired + drafts(1), [ABORTED] * 2 + [CmdStatus.BAD_OPCODE, ABORTED]),
+        ]
+        for index, (commands, statuses) in enumerate(failing):
+            if index == 3:
+                stall_outputs(env, (0,), bench.cycle + 2, 300)
+            await self.run_batches(env, [(good(2), [OK] * 2), (chained(commands), statuses),
+                                         (chained(good(3)), [OK] * 3), (good(1), [OK])])
+            await bench.wait(rng.randrange(2 * env.latency))
+
+        # the mask entry of the second pair fails its fetch, which fails the batch and is taken as chained
+        commands = chained(drafts(3))
+        statuses = [ABORTED, CmdStatus.BUS_ERROR, ABORTED]
+        start = len(env.ring.history)
+        for position, command in enumerate(commands):
+            env.ring.submit(command.to_bytes(), error_beats=(1,) if position == 3 else ())
+        env.submit(chained(good(2)) + good(1))
+        await env.wait_commands()
+        done = [c.status for c in env.ring.history[start:]]
+        planned = [int(status) for status in statuses] + [OK] * 3
+        bench.check(done == planned, f"model statuses {done}, the plan expects {planned}")
+        await self.keys_caught_up(env)
+        await self.finish(env)
+
+
 @pyuvm.test()
 class OverflowResetTest(OverflowTest):
     """Reset while overflow writes wait in the token and mask FIFOs of a lane that lags the other, then
