@@ -120,7 +120,9 @@ act on the table there, and keys are compared there, so a key sees exactly the o
 it. The mask half of an overflow write is popped from the lane's mask side FIFO one slot earlier, as the
 token leaves admission, so the table write starts from registers. Read tokens and scrub reads are slots
 and never meet, so they share one 700-bit multiplexer into a capture register, from which the read-back
-unit takes a read's codeword one cycle later.
+unit takes a read's codeword one cycle later. The multiplexer's one-hot select is decoded from the slot
+one position earlier and registered, because the decode and its fan-out to 128 entries of 700 bits do
+not fit the cycle of the multiplexer.
 
 The compare takes three cycles. Every partial result is registered from the table in the key's own
 cycle, so a write one slot behind the key cannot reach any part of its result.
@@ -134,10 +136,11 @@ cycle, so a write one slot behind the key cannot reach any part of its result.
      - per entry, (key ^ value) & mask reduced in four groups of 84 bits and the codeword's parity in
        eleven groups of 64 bits, with the flow and the bad mark registered beside them
    * - 2
-     - per entry, hit and parity, then the OR and the AND of the hitting entries' flows
+     - per entry, hit and parity, then the OR and the AND of the hitting entries' flows, and the lowest
+       failing entry in each group of 16 entries
    * - 3
      - hit, conflict where the OR and the AND differ, error on any odd parity or bad mark, and the lowest
-       failing entry with its mark
+       failing entry of the lowest failing group, with its mark
 
 The result then rides a register chain beside the slot chain (36 registers at full size, 15 at reduced
 size) and reaches the merger in the same cycle as the trees' results.
