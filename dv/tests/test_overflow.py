@@ -330,6 +330,7 @@ class OverflowMegaflowTest(OverflowTest):
         # delete the rules), a new flow index for an entry, an entry moved to another index
         flow = cfg.flows // 2
         tally = {"to tree": 0, "to overflow": 0, "reflow": 0, "relocate": 0}
+        batched = 0
         for _ in range(40):
             free = overflow_at(slots, cfg)
             feasible = [kind for kind, ready in (("to tree", slots), ("to overflow", free and trees),
@@ -383,6 +384,12 @@ class OverflowMegaflowTest(OverflowTest):
                 commands += ovf_write(target, overflow_entry(slots[target]))
                 commands += ovf_write(index, OverflowEntry())
             tally[kind] += 1
+            # half the moves that fit go as one batch, tree and overflow tokens together
+            if kind in ("to tree", "to overflow") and rng.random() < 0.5:
+                tokens = sum(1 for command in commands if command.opcode != Opcode.OVF_MASK)
+                if tokens <= cfg.max_batch:
+                    commands = chained(commands)
+                    batched += 1
             env.submit(commands)
             if rng.random() < 0.15:
                 stall_outputs(env, (rng.choice(LANES),), bench.cycle + rng.randrange(20), rng.randint(1, 150))
@@ -390,7 +397,7 @@ class OverflowMegaflowTest(OverflowTest):
             while env.ring.outstanding > 40:
                 await bench.wait(8)
         await env.wait_commands(limit=20_000)
-        self.logger.info("random moves %s", tally)
+        self.logger.info("random moves %s, %d of them as one batch", tally, batched)
         bench.check(min(tally.values()) >= 3, f"moves {tally}: a kind came up fewer than three times")
 
         # the directed megaflow has a holed destination-port mask, so it takes two rules in a tree and one
