@@ -36,6 +36,7 @@ class ReadRecord:
     bursts: dict = field(default_factory=dict)
     responses: dict = field(default_factory=dict)
     data: bytes = b""
+    submitted: int = -1
     done: bool = False
     abandoned: bool = False
 
@@ -71,6 +72,7 @@ class ReadBuffers(Agent):
         self.by_buffer = {}
         self.next_buffer = 0
         self.events = Counter()
+        self.first_reads = {}
         self.checked = Counter()
         self.counter_reads = []
         self.results = [[], []]
@@ -167,7 +169,7 @@ class ReadBuffers(Agent):
             for offset in offsets:
                 env.mem.write_errors.add(address + offset)
             expected.completion = replace(expected.completion, status=int(CmdStatus.BUS_ERROR))
-        record = ReadRecord(command, expected, address, size, offsets)
+        record = ReadRecord(command, expected, address, size, offsets, submitted=self.cycle)
         self.by_buffer[index] = record
         self.records.append(record)
         env.mem.write(address, bytes(size))
@@ -272,6 +274,7 @@ class ReadBuffers(Agent):
                       f"row corrected in this lane")
         if answer.event is not None:
             self.events[answer.event] += 1
+            self.first_reads.setdefault(answer.event, record)
         self.checked[record.level] += 1
 
     # lane counts ahead of a token
@@ -298,6 +301,10 @@ class ReadBuffers(Agent):
                 self.fail(f"{record.name()} at token {position}: " + "; ".join(problems))
             self.checked[READ_LEVEL_COUNTER] += 1
         self.counter_reads.clear()
+
+    def clear_events(self):
+        self.events.clear()
+        self.first_reads.clear()
 
     def outstanding(self):
         return [record for record in self.records if not record.done]

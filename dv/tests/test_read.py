@@ -58,6 +58,16 @@ class ReadTest(ExtTest):
         for location in held:
             if location not in expected:
                 problems.append(f"entry for {location}, which no read gave")
+
+        # an entry's time is two cycles after its first event, which comes before the read's data write
+        times = {entry.location: entry.time for entry in entries}
+        for location, record in self.buffers.first_reads.items():
+            if location in held:
+                low, high = env.stamp_of(record.submitted), env.stamp_of(min(cycle for _, cycle in
+                                                                               record.bursts.values())) + 2
+                if not low <= times[location] <= high:
+                    problems.append(f"{location}: ELOG_TIME {times[location]}, the first read ran from {low} "
+                                    f"to {high}")
         if problems:
             env.bench.fail("error log: " + "; ".join(problems))
         return entries
@@ -429,7 +439,7 @@ class ReadErrorTest(ReadTest):
         await self.check_read_log(env, buffers.events)
 
         # clean rewrites
-        buffers.events.clear()
+        buffers.clear_events()
         await env.load([node_write(quiet, 1, 1, split), slot_write(quiet, 9, 4, rule), node_write(1, 0, 0, root),
                         node_write(3, 0, 0, Node())])
         for place in ((quiet, 1, 1, 0), (quiet, READ_LEVEL_LEAF, 9, 4), (1, 0, 0, 0)):
@@ -495,7 +505,7 @@ class ReadScrubTest(ReadTest):
         await self.check_read_log(env, buffers.events, others=True)
 
         # an overflow entry is corrected in place, and its error fails every key, so keys stop first
-        buffers.events.clear()
+        buffers.clear_events()
         env.stop_keys()
         await env.drain()
         entry_index = 9
@@ -624,7 +634,7 @@ class ReadOverflowTest(ReadTest):
             bench.check(status == found, f"{record.name()}: status word {status:#x}, planted class {found}")
         await self.check_read_log(env, buffers.events)
 
-        buffers.events.clear()
+        buffers.clear_events()
         env.submit([item for entry_index, _, _ in planted for item in ovf_write(entry_index, OverflowEntry())])
         for entry_index, _, _ in planted:
             buffers.command(0, READ_LEVEL_OVERFLOW, entry_index, 0, entry_index % 2)
