@@ -4,11 +4,12 @@ import pyuvm
 
 from dv.builder import Builder
 from dv.gen.mixes import generate
-from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, OverflowEntry, Rule
+from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, OverflowEntry, Rule, SlotData
 from dv.model import fence, flush, map_write, node_write, nop, ovf_write, slot_write
 from dv.model import regs as regmap
 from dv.model.elog import ECC_UNCORRECTED, IRQ_ECC, SOURCE_READ
 from dv.model.formats import pack_key
+from dv.model.secded import RULE_CODE
 from dv.model.readback import (CLASS_CORRECTABLE, CLASS_UNCORRECTABLE, COUNTER_CODE, READ_BYTES, CounterRead,
                                counter_event, read_size, split_image)
 from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
@@ -530,6 +531,41 @@ class ReadScrubTest(ReadTest):
         bench.check(corrected == 6, f"ECC_CORRECTED reads {corrected}, the overflow entry corrected in two lanes")
         await self.check_read_log(env, buffers.events, others=True)
         await env.load(ovf_write(entry_index, entry))
+        await self.finish(env)
+
+
+@pyuvm.test()
+class ReadLaneTest(ReadTest):
+    """A rule slot with a single error that only lane 0's keys meet, so only lane 0's scrubber corrects it:
+    reads named lane 0 return the corrected codeword and reads named lane 1 the planted one."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        buffers = await self.begin(env, inject=True)
+        buffers.scrubbing = True
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        rule, row, slot = tree.rules[FLOWS[1]]
+        await env.load([tree.rewrite(FLOWS[1], inject=[300])])
+        place = (0, READ_LEVEL_LEAF, row, slot)
+        codeword = RULE_CODE.inject(RULE_CODE.encode(SlotData.of_rule(rule).pack()), [300])
+
+        env.keys([rule], rate=0.3, lanes=(0,))
+        board = env.scoreboards[0]
+        start = bench.cycle
+        while ((0, READ_LEVEL_LEAF, slot, row), codeword) not in board.corrected:
+            bench.check(bench.cycle - start < 6000, "the row was not read corrected in lane 0 within 6,000 cycles")
+            await bench.wait(100)
+            board.check_answers()
+        env.stop_keys()
+        await env.drain()
+        reads = [buffers.command(*place, lane) for lane in (0, 1, 0, 1)]
+        await env.wait_commands()
+        statuses = [split_image(record.data)[1] for record in reads]
+        bench.check(statuses == [0, CLASS_CORRECTABLE] * 2, f"status words by lane 0, 1, 0, 1: {statuses}")
+        bench.check(reads[0].data != reads[1].data, "lane 0 and lane 1 returned the same codeword")
         await self.finish(env)
 
 
