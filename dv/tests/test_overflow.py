@@ -935,6 +935,9 @@ class OverflowSingleErrorTest(OverflowEccTest):
         twice = [f"{entry.location} x{entry.count + 1}" for entry in entries if entry.location in expected and entry.count]
         bench.check(not twice, f"rows found by more than one scrub: {twice}")
         env.elog.reset()
+
+        # hits on overflow entries count for their flows as tree hits do
+        await env.final_drain()
         await env.check_final_stamp()
 
 
@@ -1111,4 +1114,5 @@ class OverflowScrubRaceTest(OverflowEccTest):
                          planted, found, corrected, cancelled)
         bench.check(dropped == 0, f"{dropped} error events dropped")
         bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
+        await env.final_drain()
         await env.check_final_stamp()
