@@ -565,7 +565,8 @@ class OverflowRollbackTest(OverflowTest):
         saturate(env, PortEntryKeys(ports, table))
 
         def drafts(count):
-            return [command for _ in range(count) for command in ports.write(rng.randrange(cfg.ovf_entries), draft=True)]
+            return [command for _ in range(count)
+                    for command in ports.write(rng.randrange(cfg.ovf_entries), draft=True)]
 
         def good(count):
             return [command for _ in range(count) for command in ports.write(rng.randrange(cfg.ovf_entries))]
@@ -932,7 +933,8 @@ class OverflowSingleErrorTest(OverflowEccTest):
         entries, dropped = await env.read_log()
         expected = [location(SOURCE_SCRUB, 0, lane, place) for lane in LANES for place in (place_of(index), leaf_place)]
         check_log(env, entries, dropped, expect_scrub=expected, since=start)
-        twice = [f"{entry.location} x{entry.count + 1}" for entry in entries if entry.location in expected and entry.count]
+        twice = [f"{entry.location} x{entry.count + 1}" for entry in entries
+                 if entry.location in expected and entry.count]
         bench.check(not twice, f"rows found by more than one scrub: {twice}")
         env.elog.reset()
 
