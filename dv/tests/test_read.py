@@ -31,9 +31,9 @@ def chained(command):
 class ReadTest(ExtTest):
     budget = 60_000
 
-    async def begin(self, env, **setup):
+    async def begin(self, env, base=0x100000, **setup):
         await env.setup(**setup)
-        self.buffers = ReadBuffers(env)
+        self.buffers = ReadBuffers(env, base=base)
         return self.buffers
 
     async def finish(self, env):
@@ -159,7 +159,7 @@ class ReadEveryTableTest(ReadTest):
 class ReadRandomTest(ReadTest):
     """Random steps of reads, single writes, batches with reads beside them, failing batches that a READ
     ends, fences, flushes, tree-map writes, failed data writes and a held completion ring, on a write
-    channel that throttles and takes addresses only once data waits."""
+    channel that throttles and takes addresses only once data waits, into buffers above 2^63."""
 
     budget = 80_000
 
@@ -167,7 +167,7 @@ class ReadRandomTest(ReadTest):
         bench = env.bench
         cfg = env.cfg
         rng = random.Random(env.seed * 5 + 7)
-        buffers = await self.begin(env)
+        buffers = await self.begin(env, base=0xF3C5_A001_2340_0000)
         builder = Builder(cfg)
         result = builder.build(generate("acl", 7, 120, max_flows=cfg.flows).rules)
         await env.load(result.commands)
