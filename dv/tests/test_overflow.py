@@ -882,6 +882,7 @@ class OverflowSingleErrorTest(OverflowEccTest):
                         f"expected {(corrected + 2, uncorrected)}")
             env.stop_keys()
             await env.drain()
+            env.check_answers()
             entries, dropped = await env.read_log()
             scrub = [location(SOURCE_SCRUB, 0, lane, place_of(index)) for lane in LANES]
             check_log(env, entries, dropped, expect_scrub=scrub, since=start)
@@ -907,6 +908,7 @@ class OverflowSingleErrorTest(OverflowEccTest):
         await env.drain()
         seen = [board.causes.get(3, 0) - before for board, before in zip(env.scoreboards, errors)]
         bench.check(not any(seen), f"cause-3 results by lane {seen} after the walk corrected entry {index}")
+        env.check_answers()
         entries, dropped = await env.read_log()
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place_of(index))
                                                        for lane in LANES], since=start)
@@ -930,6 +932,7 @@ class OverflowSingleErrorTest(OverflowEccTest):
         counts = await env.ecc_counts()
         bench.check(counts == (corrected + 4, uncorrected),
                     f"ECC counts {counts}, expected {(corrected + 4, uncorrected)} for two rows in two lanes")
+        env.check_answers()
         entries, dropped = await env.read_log()
         expected = [location(SOURCE_SCRUB, 0, lane, place) for lane in LANES for place in (place_of(index), leaf_place)]
         check_log(env, entries, dropped, expect_scrub=expected, since=start)
@@ -940,6 +943,49 @@ class OverflowSingleErrorTest(OverflowEccTest):
 
         # hits on overflow entries count for their flows as tree hits do
         await env.final_drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class OverflowCauseOrderTest(OverflowEccTest):
+    """A double error on a leaf row that some keys read, a single error in an overflow entry and a
+    second flow index on a tree rule from the overflow table, together: keys on the leaf row get cause 1,
+    the others cause 3 until the entry is corrected, and only then the conflict shows as cause 2."""
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(inject=True)
+        tree, ports, _ = await self.install(env, rng)
+        rule, row, slot = tree.rules[6]
+        other = tree.rule(7)
+        conflict = rule_megaflow(other)
+        index = 3
+        await env.load(ovf_write(8, replace(overflow_entry(conflict), flow=99)))
+        ports.held.pop(8, None)
+        keys = MegaflowKeys([rule_megaflow(rule), conflict] + list(ports.held.values()))
+        env.offer(keys, 0.5)
+        await bench.wait(200)
+
+        before = {cause: [board.causes.get(cause, 0) for board in env.scoreboards] for cause in (1, 2, 3)}
+        await env.load([slot_write(0, row, slot, rule, inject=[120, 380])] + ports.rewrite(index, inject=[44]))
+        await until_corrected(env, (place_of(index), ports.codeword(index, [44])), 6000)
+        await bench.wait(600)
+        env.check_answers()
+        seen = {cause: [board.causes.get(cause, 0) - earlier for board, earlier in zip(env.scoreboards, counts)]
+                for cause, counts in before.items()}
+        self.logger.info("measured: results by cause and lane %s", seen)
+        bench.check(all(seen[1]) and all(seen[2]) and all(seen[3]), f"results by cause and lane {seen}")
+
+        await env.load([slot_write(0, row, slot, rule), *ovf_write(8, OverflowEntry())])
+        env.stop_keys()
+        await env.drain()
+        await bench.wait(200)
+        env.check_answers()
+        entries, dropped = await env.read_log()
+        check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place_of(index))
+                                                       for lane in LANES])
+        env.elog.reset()
         await env.check_final_stamp()
 
 
@@ -1005,6 +1051,7 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         await bench.wait(200)
         env.check_answers()
         corrected, uncorrected = await env.ecc_counts()
+        env.check_answers()
         entries, dropped = await env.read_log()
         scrub = [location(SOURCE_SCRUB, 1, lane, place) for lane in LANES]
         check_log(env, entries, dropped, expect_scrub=scrub, since=start)
@@ -1035,6 +1082,7 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         env.check_answers()
         bench.check(all(since(env, before)),
                     f"cause-3 results by lane {since(env, before)} between the scrub passes and the rewrite")
+        env.check_answers()
         entries, dropped = await env.read_log()
         stray = [str(entry.location) for entry in entries if entry.location.source == SOURCE_SCRUB]
         bench.check(not stray and not dropped, f"scrub entries {stray} after the rewrite, {dropped} dropped")
@@ -1108,6 +1156,7 @@ class OverflowScrubRaceTest(OverflowEccTest):
         env.check_answers()
 
         corrected, _ = await env.ecc_counts()
+        env.check_answers()
         entries, dropped = await env.read_log()
         found = sum(entry.count + 1 for entry in entries
                     if entry.location.source == SOURCE_SCRUB and entry.location.place() == place_of(index))
