@@ -1325,13 +1325,13 @@ log's input, called its arrival cycle below. The rules of the log are stated aga
      - 
    * - [7:4]
      - tree
-     - 
+     - zero for a counter bank or an overflow entry
    * - [11:8]
      - level
      - 0 to 11 node level, 12 leaf, 13 counter bank, 15 overflow
    * - [14:12]
      - slot
-     - leaf slot, or counter bank 0 (even) or 1 (odd)
+     - leaf slot, counter bank 0 (even) or 1 (odd), otherwise zero
    * - [31:16]
      - row
      - node or leaf row, overflow entry or flow index
