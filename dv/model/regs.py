@@ -192,7 +192,7 @@ REGISTERS = (
     Register("ECC_CORRECTED", ECC_CORRECTED, "RO", _word("count")),
     Register("ECC_UNCORRECTED", ECC_UNCORRECTED, "RO", _word("count")),
     Register("ELOG_STATUS", ELOG_STATUS, "RO", (Field("entries", 0, 5), Field("dropped", 16, 16))),
-    # the specification gives ELOG_POP no reset value, and the model takes it to read as zero
+    # ELOG_POP has no reset value and no field, so it reads as zero
     Register("ELOG_POP", ELOG_POP, "WO", (), None),
     Register("ELOG_LOC", ELOG_LOC, "RO", ELOG_LOC_FIELDS),
     Register("ELOG_COUNT", ELOG_COUNT, "RO", (Field("repeats", 0, 16),)),
