@@ -572,13 +572,19 @@ class OverflowRollbackTest(OverflowTest):
             return [command for _ in range(count) for command in ports.write(rng.randrange(cfg.ovf_entries))]
 
         bad_entry = ovf_write(cfg.ovf_entries, overflow_entry(ports.megaflow(0)))
-        bad_flow = ovf_write(1, replace(overflow_entry(ports.megaflow(1)), flow=cfg.flows))
+        # every flow index fits at full size, so there the pair fails on injection while inject_en is clear
+        if cfg.flows < 1 << 16:
+            bad_pair = ovf_write(1, replace(overflow_entry(ports.megaflow(1)), flow=cfg.flows))
+            bad_status = CmdStatus.BAD_FLOW
+        else:
+            bad_pair = ovf_write(1, overflow_entry(ports.megaflow(1)), inject=[3])
+            bad_status = CmdStatus.BAD_INJECT
         reserved_mask = with_extra(drafts(1), 1, 1 << 32)
         unpaired = [ovf_write(2, overflow_entry(ports.megaflow(2)))[0], nop()]
         failing = [
             (drafts(2) + table.rewrites(1, rng, draft=True) + drafts(1) + bad_entry,
              [ABORTED] * 4 + [CmdStatus.BAD_ROW]),
-            (drafts(3) + bad_flow + drafts(2), [ABORTED] * 3 + [CmdStatus.BAD_FLOW] + [ABORTED] * 2),
+            (drafts(3) + bad_pair + drafts(2), [ABORTED] * 3 + [bad_status] + [ABORTED] * 2),
             (drafts(2) + reserved_mask + table.rewrites(2, rng, draft=True),
              [ABORTED] * 2 + [CmdStatus.RESERVED] + [ABORTED] * 2),
             (drafts(cfg.max_batch - 1) + table.rewrites(1, rng, draft=True) + drafts(1),
