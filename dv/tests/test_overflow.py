@@ -945,6 +945,12 @@ class OverflowSingleErrorTest(OverflowEccTest):
         twice = [f"{entry.location} x{entry.count + 1}" for entry in entries
                  if entry.location in expected and entry.count]
         bench.check(not twice, f"rows found by more than one scrub: {twice}")
+        order = [entry.location for entry in entries]
+        for lane in LANES:
+            first, second = (location(SOURCE_SCRUB, 0, lane, place) for place in (place_of(index), leaf_place))
+            if first in order and second in order:
+                bench.check(order.index(first) < order.index(second),
+                            f"lane {lane}: the scrub logged the leaf row before the overflow entry")
         env.elog.reset()
 
         # hits on overflow entries count for their flows as tree hits do
