@@ -215,6 +215,64 @@ class OverflowBackToBackTest(OverflowTest):
         await self.finish(env)
 
 
+# Keys on one entry only, inside the last few megaflows written there or on its port with any
+# destination, so that the keys in the slots next to each write of the entry tell its old and new data.
+class EntryKeys:
+    def __init__(self, ports, index, recent=3):
+        self.ports = ports
+        self.index = index
+        self.written = []
+        self.recent = recent
+
+    def note(self):
+        self.written = (self.written + [self.ports.held[self.index]])[-self.recent:]
+
+    def __call__(self, rng):
+        if self.written and rng.random() < 0.8:
+            return key_in_megaflow(rng.choice(self.written), rng), 64
+        return Key(src_port=self.ports.port(self.index), dst_port=rng.getrandbits(16)), 64
+
+
+@pyuvm.test()
+class OverflowNeighbourKeysTest(OverflowTest):
+    """Single writes to one overflow entry under keys on that entry in every cycle of both lanes, so that
+    a key sits in the slot just ahead of and just behind each write."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await self.begin(env)
+        ports = OverflowPorts(env.cfg, rng)
+        await env.load(ports.fill())
+        index = 9
+        keys = EntryKeys(ports, index)
+        keys.note()
+        saturate(env, keys)
+        await self.keys_caught_up(env)
+        self.keep_results(env)
+
+        positions = []
+        for _ in range(40):
+            env.submit(ports.write(index))
+            keys.note()
+            positions.append(env.host.tokens)
+            await bench.wait(rng.randrange(4, 40))
+        await env.wait_commands()
+        await self.keys_caught_up(env)
+
+        for board in env.scoreboards:
+            board.check_answers()
+            stamps = {res.stamp for _, res in board.kept}
+            board.kept = None
+            both = sum(1 for position in positions if position - 1 in stamps and position in stamps)
+            self.logger.info("lane %d: keys on both sides of %d of %d writes", board.lane, both, len(positions))
+            bench.check(both >= len(positions) * 3 // 4,
+                        f"lane {board.lane} had keys on both sides of only {both} of {len(positions)} writes")
+        await self.finish(env)
+
+
 @pyuvm.test()
 class OverflowLargestBatchTest(OverflowTest):
     """Batches of the largest size made only of overflow writes, back to back under keys in every cycle of
