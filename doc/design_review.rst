@@ -252,7 +252,8 @@ read-back.
      - The overflow entry's event comes first among a scrub's events. The overflow table corrects its
        entry in place without a scrub write slot, so one scrub corrects the overflow entry and one tree
        row at the same index.
-     - unit ``every_error_logged_and_first_corrected``, ``writes_to_the_row_cancel`` (``scrub``),
+     - ``OverflowSingleErrorTest``, ``OverflowScrubRaceTest``, unit
+       ``every_error_logged_and_first_corrected``, ``writes_to_the_row_cancel`` (``scrub``),
        ``writes_cancel_correction`` (``overflow``)
    * - 25
      - The error log's same-cycle folding could never fire, and the rules for a full log against a pop,
