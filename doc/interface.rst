@@ -430,6 +430,10 @@ Tokens are paced by a credit count:
   operation entered,
 * the count never exceeds the largest batch.
 
+A write to ``TOKEN_SHARE`` takes effect at the next tick. The interval that is running keeps the old N,
+and the intervals after that tick follow the new N. For an even N they keep alternating between N+1 and
+N−1 cycles from where the old ones left off, and for an odd N every interval is N cycles.
+
 A single token that finds an idle slot takes it and spends nothing. While a key is waiting, a single
 token with a credit in hand takes a reserved slot, ``tready`` is held low for that cycle and one credit is
 spent. A batch waits until the count covers its whole length, then ``tready`` is held low for exactly
@@ -446,7 +450,8 @@ opportunity, and successive opportunities serve even and odd slots in turn. At a
 statistics request whose bank parity matches, or an overdue scrub, takes the tick's credit in place of
 the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
 batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
-its credit to the tokens. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
+its credit to the tokens. A write to ``MAINT_SHARE`` takes effect at once, so the next opportunity is
+the first tick at which the ticks since the last opportunity reach the new M. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
 slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
 are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B + 1 slots in any window
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
