@@ -101,7 +101,26 @@ module ery_overflow #(
   logic [INDEX_W-1:0] read_index;
   ery_pkg::scrub_rd_t admit_scrub;
   logic [ROW_W-1:0] admit_row;
+  ery_pkg::read_arg_t admit_read_arg;
+  logic admit_mux;
+  logic [ROW_W-1:0] select_row;
   logic [ENTRIES-1:0] read_select_q;
+
+  logic [INDEX_W-1:0] sweep_index_q;
+  logic sweep_s0_q;
+  logic sweep_s1_q;
+  logic sweep_s2_q;
+  logic sweep_s3_q;
+  logic [INDEX_W-1:0] sweep_s0_index_q;
+  logic [INDEX_W-1:0] sweep_s1_index_q;
+  logic [INDEX_W-1:0] sweep_s2_index_q;
+  logic [INDEX_W-1:0] sweep_s3_index_q;
+  logic sweep_s1_cancel_q;
+  logic sweep_s2_cancel_q;
+  logic sweep_s3_cancel_q;
+  logic sweep_cancel_now;
+  logic sweep_mark;
+  logic [CHECK_R-1:0] check_bits_q;
 
   logic [KEY_W-1:0] mask_q;
   logic [CW_W-1:0] table_q[ENTRIES];
@@ -190,13 +209,19 @@ module ery_overflow #(
   assign scrub_read = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD);
   assign read_index = INDEX_W'(scrub_read ? scrub.row : token.row);
 
-  // the read row is decoded one slot ahead, so the 700-bit multiplexer starts from a one-hot register
+  // the read row is decoded one slot ahead, so the 700-bit multiplexer starts from a one-hot register.
+  // A slot that needs no read lends the multiplexer to the background check.
   assign admit_scrub = ery_pkg::slot_scrub_rd(admit_slot_i);
+  assign admit_read_arg = ery_pkg::token_read_arg(admit_token);
   assign admit_row = (admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD) ? admit_scrub.row : admit_token.row;
+  assign admit_mux = (admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD)
+      || ((admit_slot_i.kind == ery_pkg::SLOT_TOKEN) && (admit_token.op == ery_pkg::TOK_READ)
+          && (admit_token.level == ery_pkg::READ_LEVEL_OVERFLOW) && (admit_read_arg.lane == 1'(LANE)));
+  assign select_row = admit_mux ? admit_row : ROW_W'(sweep_index_q);
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      read_select_q[entry] <= (admit_row == ROW_W'(entry));
+      read_select_q[entry] <= (select_row == ROW_W'(entry));
     end
   end
 
@@ -245,7 +270,8 @@ module ery_overflow #(
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (slot_write && slot_index == INDEX_W'(entry)) begin
           bad_q[entry] <= 1'b0;
-        end else if (mark_bad && fix_index_q == INDEX_W'(entry)) begin
+        end else if ((mark_bad && fix_index_q == INDEX_W'(entry))
+            || (sweep_mark && sweep_s3_index_q == INDEX_W'(entry))) begin
           bad_q[entry] <= 1'b1;
         end
       end
@@ -394,9 +420,7 @@ module ery_overflow #(
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_read || read_token) begin
-      capture_q <= selected;
-    end
+    capture_q <= selected;
     if (read_token) begin
       read_tag_q <= token.cpl_tag;
     end
@@ -451,11 +475,12 @@ module ery_overflow #(
     for (int unsigned group = 0; group < CW_GROUPS; group++) begin
       scrub_parity_part_q[group] <= ^capture_padded[group*GROUP_W+:GROUP_W];
     end
+    check_bits_q <= capture_q[DATA_W+:CHECK_R];
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < CHECK_R; i++) begin
-      syndrome_q[i] <= (^syndrome_part_q[i]) ^ fix_codeword_q[DATA_W+i];
+      syndrome_q[i] <= (^syndrome_part_q[i]) ^ check_bits_q[i];
     end
     scrub_parity_q <= ^scrub_parity_part_q;
   end
@@ -509,6 +534,40 @@ module ery_overflow #(
     end
   end
 
+  // background check
+  // every entry is decoded in turn through the lent multiplexer, so an even-weight error, which the
+  // parity misses, is marked within one turn. Single errors are left to the parity and the scrub.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index_q <= '0;
+      sweep_s0_q <= 1'b0;
+      sweep_s1_q <= 1'b0;
+      sweep_s2_q <= 1'b0;
+      sweep_s3_q <= 1'b0;
+    end else begin
+      if (!admit_mux) begin
+        sweep_index_q <= (sweep_index_q == INDEX_W'(ENTRIES - 1)) ? '0 : sweep_index_q + 1'b1;
+      end
+      sweep_s0_q <= !admit_mux;
+      sweep_s1_q <= sweep_s0_q;
+      sweep_s2_q <= sweep_s1_q;
+      sweep_s3_q <= sweep_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sweep_s0_index_q  <= sweep_index_q;
+    sweep_s1_index_q  <= sweep_s0_index_q;
+    sweep_s2_index_q  <= sweep_s1_index_q;
+    sweep_s3_index_q  <= sweep_s2_index_q;
+    sweep_s1_cancel_q <= write_any && (write_index == sweep_s0_index_q);
+    sweep_s2_cancel_q <= sweep_s1_cancel_q || (write_any && (write_index == sweep_s1_index_q));
+    sweep_s3_cancel_q <= sweep_s2_cancel_q || (write_any && (write_index == sweep_s2_index_q));
+  end
+
+  assign sweep_cancel_now = sweep_s3_cancel_q || (write_any && (write_index == sweep_s3_index_q));
+  assign sweep_mark = sweep_s3_q && uncorrectable && !sweep_cancel_now;
+
   // report to the scrubber
   // a single error is reported once its correction has landed or been cancelled
   always_comb begin
@@ -548,6 +607,7 @@ module ery_overflow #(
     token.last,
     token.batch_len,
     read_arg.flow,
+    admit_read_arg.flow,
     admit_scrub.found,
     admit_scrub.tree,
     admit_scrub.level,
@@ -583,6 +643,9 @@ module ery_overflow #(
   assert property (@(posedge clk) disable iff (!rst_n)
       check_o.valid |-> !(check_o.single && check_o.uncorrectable)
           && (!check_o.corrected || check_o.single));
+
+  one_reader_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_s0_q && (scrub_read || read_token)));
 
   correction_lands_on_free_port :
   assert property (@(posedge clk) disable iff (!rst_n) fix_land |-> !token_write && !init_write);

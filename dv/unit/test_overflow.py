@@ -32,6 +32,10 @@ class OverflowBench:
         self.masks = []
         self.pending = []
         self.scrub = None
+        self.sweep_index = 0
+        self.sweeps = []
+        self.write_positions = []
+        self.marked_positions = []
         self.cycle = 0
         self.expect_res = {}
         self.expect_read = {}
@@ -108,8 +112,17 @@ class OverflowBench:
     def apply(self, slot, position):
         """The slot is at the overflow position in cycle `position`; the table changes at its end."""
         kind, _, row, extra = slot
+        if not (kind == "scrub" or (kind == "read" and extra[0] == self.lane)):
+            index = self.sweep_index
+            self.sweeps.append({"index": index, "start": position, "cancel": False,
+                                "state": OVF_CODE.decode(self.table[index]).state})
+            self.sweep_index = (index + 1) % self.entries
         if kind == "key":
             self.expect_res[position + self.delay] = self.lookup(row)
+            if self.expect_res[position + self.delay]["err_uncorrectable"]:
+                self.marked_positions.append(position)
+        elif kind == "write":
+            self.write_positions.append(position)
         elif kind == "read" and extra[0] == self.lane:
             self.expect_read[position + 1] = (extra[1], self.table[row])
         elif kind == "scrub":
@@ -118,15 +131,32 @@ class OverflowBench:
             codeword = self.table[row] if row < self.entries else 0
             self.scrub = {"row": row, "start": position, "state": OVF_CODE.decode(codeword),
                           "codeword": codeword, "cancel": False, "pending": False}
-        if self.writes(kind, row):
+        written = {row} if self.writes(kind, row) else set()
+        if written:
             self.table[row] = extra if kind == "write" else 0
             self.bad[row] = False
-        self.step_scrub(kind, row, position)
+        landed = self.step_scrub(kind, row, position)
+        if landed is not None:
+            written.add(landed)
+        self.step_sweeps(written, position)
+
+    def step_sweeps(self, written, position):
+        """The background check reads one entry in every cycle that no scrub read or overflow read of the
+        lane takes, and marks an entry that fails other than by a single error three cycles later,
+        unless that entry is written from the read on."""
+        for sweep in self.sweeps:
+            if sweep["index"] in written:
+                sweep["cancel"] = True
+        due = [sweep for sweep in self.sweeps if sweep["start"] + SCRUB_DECODE == position]
+        for sweep in due:
+            if sweep["state"] in (EccState.DOUBLE, EccState.UNCORRECTABLE) and not sweep["cancel"]:
+                self.bad[sweep["index"]] = True
+        self.sweeps = [sweep for sweep in self.sweeps if sweep["start"] + SCRUB_DECODE > position]
 
     def step_scrub(self, kind, row, position):
         scrub = self.scrub
         if scrub is None:
-            return
+            return None
         wrote_row = self.writes(kind, row) and row == scrub["row"]
         if position > scrub["start"] and wrote_row:
             scrub["cancel"] = True
@@ -137,7 +167,7 @@ class OverflowBench:
             unc = state in (EccState.DOUBLE, EccState.UNCORRECTABLE)
             if single and not scrub["cancel"]:
                 scrub["pending"] = True
-                return
+                return None
             if unc and not scrub["cancel"]:
                 self.bad[scrub["row"]] = True
             self.expect_check[position + 1] = (1, int(single), int(unc), 0)
@@ -150,6 +180,8 @@ class OverflowBench:
                 self.table[scrub["row"]] = OVF_CODE.encode(scrub["state"].data)
                 self.expect_check[position + 1] = (1, 1, 0, 1)
                 self.scrub = None
+                return scrub["row"]
+        return None
 
     # run
     async def start(self):
@@ -160,6 +192,7 @@ class OverflowBench:
         dut.mask_i.value = 0
         await start_clock(dut)
         await reset(dut)
+        self.apply(self.bubble(), self.cycle)
         for row in range(self.entries + 2):
             self.pending.append(self.init_slot(row))
         await self.drain()
@@ -177,8 +210,9 @@ class OverflowBench:
         self.expect_res.clear()
         self.expect_read.clear()
         self.expect_check.clear()
-        self.table = [0] * self.entries
         self.bad = [False] * self.entries
+        self.sweeps = []
+        self.sweep_index = 0
         for _ in range(3):
             await ReadOnly()
             self.observe()
@@ -186,6 +220,7 @@ class OverflowBench:
             self.cycle += 1
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+        self.apply(self.bubble(), self.cycle)
         for row in range(self.entries):
             self.pending.append(self.init_slot(row))
         await self.drain()
@@ -289,12 +324,17 @@ async def keys_against_random_entries(dut):
     for index in range(bench.entries):
         bench.queue(bench.write_slot(index, bench.random_entry()))
     await bench.drain()
-    for _ in range(3000):
+    for step in range(3000):
         roll = rng.random()
+        # planted errors are rewritten now and then, so that clean answers stay common
+        if step % 100 == 99:
+            for index in range(bench.entries):
+                if not OVF_CODE.is_clean(bench.table[index]):
+                    bench.queue(bench.write_slot(index, bench.random_entry()))
         if roll < 0.55:
             bench.queue(bench.key_slot(bench.random_key()))
         elif roll < 0.75:
-            flips = flips_for(rng, rng.choice(("clean",) * (3 * bench.entries // 2) + ("single", "double")))
+            flips = flips_for(rng, rng.choice(("clean",) * 24 + ("single", "double")))
             flow = rng.choice((None, 5, 5, 9))
             bench.queue(bench.write_slot(rng.randrange(bench.entries), bench.random_entry(flow), flips))
         elif roll < 0.85:
@@ -413,3 +453,39 @@ async def correction_waits_for_free_slot(dut):
         if bench.table[row].bit_count() & 1:
             raise CheckError(f"run of {run} writes: entry {row} still has odd parity in the model")
     bench.finish(corrected=24, errors=24)
+
+
+@cocotb.test()
+async def double_error_marked_without_scrub(dut):
+    """With no scrub read at all, a double error written into any entry is marked by the background check,
+    and keys that reach the table at most ovf_entries + 4 cycles after the write report it, also while
+    overflow reads of the lane take the multiplexer now and then."""
+    bench = OverflowBench(dut, 16)
+    await bench.start()
+    rng = bench.rng
+    worst = 0
+    for trial in range(40):
+        for index in range(bench.entries):
+            bench.queue(bench.write_slot(index, bench.random_entry()))
+        await bench.drain()
+        bench.marked_positions.clear()
+        row = rng.randrange(bench.entries)
+        bench.queue(bench.write_slot(row, bench.random_entry(), flips_for(rng, "double")))
+        reads = 0
+        for _ in range(bench.entries + 8):
+            if trial % 2 and rng.random() < 0.05:
+                bench.queue(bench.read_slot(rng.randrange(bench.entries), bench.lane, rng.randrange(128)))
+                reads += 1
+            else:
+                bench.queue(bench.key_slot(bench.random_key()))
+        await bench.drain()
+        written = bench.write_positions[-1]
+        if not bench.marked_positions:
+            raise CheckError(f"trial {trial}: the double error in entry {row} was never marked")
+        delay = bench.marked_positions[0] - written
+        if delay > bench.entries + 4 + reads:
+            raise CheckError(f"trial {trial}: entry {row} marked for keys {delay} cycles after its write, "
+                             f"bound {bench.entries + 4 + reads}")
+        worst = max(worst, delay - reads)
+    dut._log.info("longest delay from a double error to the first marked key: %d cycles", worst)
+    bench.finish(bad=40)
