@@ -1151,16 +1151,20 @@ previous pass started. Clearing ``CTRL.enable`` lets the running pass finish. Wr
 ``SWEEP_PERIOD`` ends the running pass after the flow being read, and the next pass starts again at flow
 0. When the export ring is full the sweep waits and the counters keep counting.
 
-A bank serves a sweep read only in a read phase that no hit or flush uses. With free banks a pass takes
-about 2.5 cycles a flow. Under keys that hit in every slot of both lanes, every read waits for a gap that
-admission grants at a maintenance opportunity of the bank's parity, which comes every 2·N·M cycles
-(N and M from ``TOKEN_SHARE`` and ``MAINT_SHARE``), and a bank is asked again only once its last gap has
-had D + 2 cycles to reach it, where D = LAT − 3 is the delay from admission to the counters. A pass of F
-flows then takes about F · 2NM · ⌈(D + 2) / 2NM⌉ cycles, twice that while overdue scrubs take turns at
-the opportunities. At N = 8 and M = 2 that is 32 cycles a flow at the reduced size and 64 at the full
-size (4.2 M cycles, 7.3 ms, a pass). A record's sums saturate only after 2^32 − 1 packets of one flow
-between two of its reads, which takes 3.7 s at a hit in every cycle of both lanes, so ``SWEEP_PERIOD``
-is best kept below 2^31 cycles. Longer periods can give saturated records with the error set.
+A bank takes one operation in each of its read phases, chosen in this order: the slot's hit, flush or
+counter read, then a flush's clear waiting for that bank, then a counter read waiting for that bank, and
+last a sweep read. The chosen operation also serves every clear or counter read that waits for that bank
+on its flow. A sweep read therefore never enters while a flush or counter read waits for the bank. With
+free banks a pass takes about 2.5 cycles a flow. Under keys that hit in every slot of both lanes, every
+read waits for a gap that admission grants at a maintenance opportunity of the bank's parity, which comes
+every 2·N·M cycles (N and M from ``TOKEN_SHARE`` and ``MAINT_SHARE``), and a bank is asked again only
+once its last gap has had D + 2 cycles to reach it, where D = LAT − 3 is the delay from admission to the
+counters. A pass of F flows then takes about F · 2NM · ⌈(D + 2) / 2NM⌉ cycles, twice that while overdue
+scrubs take turns at the opportunities. At N = 8 and M = 2 that is 32 cycles a flow at the reduced size
+and 64 at the full size (4.2 M cycles, 7.3 ms, a pass). A record's sums saturate only after 2^32 − 1
+packets of one flow between two of its reads, which takes 3.7 s at a hit in every cycle of both lanes, so
+``SWEEP_PERIOD`` is best kept below 2^31 cycles. Longer periods can give saturated records with the error
+set.
 
 The sums of a record stop at the largest value of their field (packets 32 bits, bytes 64 bits) and then
 set the error, as a flush sum does. The last-hit time of a record is the latest among the banks that
