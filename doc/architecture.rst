@@ -177,9 +177,12 @@ is not counted, stamped or sent to the command processor.
 
 The overflow table is checked differently, because a full SECDED check of 128 entries of 700 bits in
 every cycle would take about half a million XOR gates per lane. Keys see only the overall parity of every
-entry, which takes about 90,000 XOR gates per lane, and a bad mark per entry. The full decode runs only
-for the entry of a scrub read, over three cycles (partial syndromes, syndrome and parity, flip), on a
-copy of the capture register. A single error is corrected through the table's one write port in the
+entry, which takes about 90,000 XOR gates per lane, and a bad mark per entry. One decoder takes the
+capture register over three cycles (partial syndromes, syndrome and parity, flip). In a cycle whose slot
+reads nothing, the multiplexer is lent to a background check that steps through the entries, and the
+decoder marks an entry bad that fails other than by a single error, so an even-weight error is caught
+within one turn of the table. For a scrub read the decoder also corrects a single error, on a copy of the
+capture register. A single error is corrected through the table's one write port in the
 first cycle after that in which no slot writes the table, and a double or other uncorrectable error sets
 the entry's bad mark. A slot that writes the entry first cancels either, and any write clears the mark.
 The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.

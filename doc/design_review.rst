@@ -134,8 +134,8 @@ Second review
      - high
      - Each overflow entry is a SECDED codeword. The lookup takes every entry's overall parity beside the
        compare and fails every key of the lane (cause 3) on odd parity or a bad mark. The scrub decodes
-       the entry in full, corrects a single error in place and marks any other error bad, so an
-       even-weight error is found within one pass of the walk (row 28).
+       the entry in full, corrects a single error in place and marks any other error bad, and a
+       background check marks such an entry within one turn of the table (row 28).
      - ``OverflowSingleErrorTest``, ``OverflowDoubleErrorTest``, unit ``keys_against_random_entries``,
        ``scrub_corrects_single_and_marks_double`` (``overflow``)
    * - 15
@@ -296,8 +296,11 @@ the first fix and the change.
        lane at 128 entries, and does not fit one 575 MHz cycle beside the compare.
      - medium
      - Keys see only each entry's overall parity, pipelined over two cycles (about 90,000 XOR gates per
-       lane), and a bad mark. The scrub read of an entry runs the full decode over three cycles, corrects
-       a single error in place and marks any other error bad. An odd-weight error fails keys at once,
-       and an even-weight error is found within one pass of the walk, which the specification states.
-     - ``OverflowDoubleErrorTest``, unit ``scrub_corrects_single_and_marks_double``,
-       ``writes_cancel_correction`` (``overflow``)
+       lane), and a bad mark. One decoder of three cycles serves the scrub read, which corrects a single
+       error in place, and a background check that reads the entries in turn through the read
+       multiplexer in every slot that no read needs. Both mark an entry bad that fails other than by a
+       single error. An odd-weight error fails keys at once, and an even-weight error within
+       ``ovf_entries`` + 4 slots plus the reads in between, whatever SCRUB_PERIOD holds, which the
+       specification states. Keys inside that window can still be answered from the entry as stored.
+     - ``OverflowDoubleErrorTest``, unit ``double_error_marked_without_scrub``,
+       ``scrub_corrects_single_and_marks_double``, ``writes_cancel_correction`` (``overflow``)

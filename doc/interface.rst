@@ -623,9 +623,9 @@ An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codewor
 
 An entry hits when it is valid and the key equals the value in every bit the mask selects. Every entry
 of the lane's overflow table is compared with every key. The lookup checks an entry only by its overall
-parity, the XOR of all 700 codeword bits, and by a bad mark that a scrub sets on an uncorrectable entry
-(see `Scrubbing and the error log`_). It compares the entry's bits as they are stored and never corrects
-them.
+parity, the XOR of all 700 codeword bits, and by a bad mark that a full decode of the entry sets when
+the entry fails other than by a single error (see `Scrubbing and the error log`_). It compares the
+entry's bits as they are stored and never corrects them.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -659,7 +659,8 @@ result is the first case that applies:
 
 A tree row fails its check on any nonzero syndrome or parity. The lookup path never corrects. An error
 of odd weight in an overflow entry therefore fails every key of the lane at once, while one of even
-weight, such as a double error, is not seen by keys until a scrub has read the entry and marked it. One
+weight, such as a double error, is seen by keys only once the entry has been decoded and marked, within
+the bound given in `Scrubbing and the error log`_. One
 flow index seen several times is a hit, which is what a move between trees produces while both copies
 are in place.
 
@@ -1282,10 +1283,18 @@ that lane:
 * a write to an entry clears its bad mark.
 
 Keys behind the correction read the corrected entry. Keys behind the mark fail the overflow check until
-the entry is written, and a lookup event that names the entry gives it as uncorrectable. Because the
-walk reads every index, an even-weight error in one overflow entry is detected within one pass of the
-walk, at most 1,280 walk reads at full size and 32 at reduced size, and never while ``SCRUB_PERIOD`` is
-zero. Scrubbing never changes a key's result otherwise.
+the entry is written, and a lookup event that names the entry gives it as uncorrectable. Scrubbing never
+changes a key's result otherwise.
+
+Each lane also decodes its overflow entries in turn, whatever ``SCRUB_PERIOD`` holds. In every slot that
+is neither a scrub read nor a read of that lane's overflow table, it reads the entry at an index that
+steps through the table from entry 0 after reset. An entry that fails other than by a single error is
+marked bad after the third slot behind the one that read it, unless a slot from that one on writes the
+entry. This check logs no event, and it leaves single errors to the parity check and the scrub. An
+even-weight error in an entry is therefore seen by every key that reaches the table ``ovf_entries`` + 4
+slots or more after the error appeared (132 at full size, 20 at reduced size), plus one slot for each
+scrub read and each overflow read of the lane in between. Keys before that are answered from the entry
+as stored.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
