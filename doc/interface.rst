@@ -41,6 +41,9 @@ register offset is the same in both, and only the array sizes and the latency ch
    * - token FIFO depth per lane
      - 128
      - 32
+   * - overflow mask FIFO depth per lane
+     - 64
+     - 16
    * - largest batch (tokens)
      - 64
      - 16
@@ -880,9 +883,10 @@ it has both entries, so a ``CMD_TAIL`` that stops between them leaves the pair w
 doorbell.
 
 A failed fetch of either entry of a pair fails it. If only the OVF_MASK entry failed, the pair gets one
-completion with BUS_ERROR. If the OVF_WR entry failed, its opcode is not known, so it completes alone
-with BUS_ERROR, and the OVF_MASK after it then completes with BATCH_ABORTED, command id 0 and opcode
-0x04, because a failed entry is taken as chained (see `Validation and status`_).
+completion with BUS_ERROR, command id 0 and opcode 0, and it is taken as chained like any failed entry,
+whatever the OVF_WR's chain flag. If the OVF_WR entry failed, its opcode is not known, so it completes
+alone with BUS_ERROR, and the OVF_MASK after it then completes with BATCH_ABORTED, command id 0 and
+opcode 0x04, because a failed entry is taken as chained (see `Validation and status`_).
 
 A tree-map write sets the live mask of both lanes to dw4 [8:0]. A fence has no fields. A flow flush names
 one flow index.
@@ -986,10 +990,10 @@ response completes with BUS_ERROR and its own command id and opcode.
      - Rule
    * - 0x11
      - BUS_ERROR
-     - the fetch of the entry returned an error response on either beat. The completion then carries
-       command id 0 and opcode 0, and the entry is taken as if its chain flag were set, even when only
-       the second beat failed. The commands after it, up to and including the next one with the chain
-       flag clear, complete with BATCH_ABORTED
+     - the fetch of the entry, or of either entry of an overflow write, returned an error response on
+       either beat. The completion then carries command id 0 and opcode 0, and the entry or pair is taken
+       as if its chain flag were set, even when only the second beat failed. The commands after it, up to
+       and including the next one with the chain flag clear, complete with BATCH_ABORTED
    * - 0x01
      - BAD_OPCODE
      - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow
@@ -1679,10 +1683,12 @@ Two tokens on one row
 
 One token stream in two lanes
    The command processor writes each token into both lanes' token FIFOs in the same cycle, and only when
-   both have space. Both lanes apply the same tokens in the same order, though not in the same cycle. A
-   lane may run ahead of the other by up to the token FIFO depth, and the command processor stalls while
-   either FIFO is full. A key in each lane is answered from that lane's own copy at its own stamp, so the
-   drift never shows in a result.
+   both have space. An overflow write also writes its mask into both lanes' mask FIFOs in that cycle, and
+   only when both of these have space as well. Both lanes apply the same tokens in the same order, though
+   not in the same cycle. A lane may run ahead of the other by up to the token FIFO depth, and by at most
+   the mask FIFO depth in overflow writes, and the command processor stalls while a FIFO that its next
+   token needs is full in either lane. A key in each lane is answered from that lane's own copy at its
+   own stamp, so the drift never shows in a result.
 
 Batch
    A lane admits only committed tokens. A commit makes every token of the batch visible in both FIFOs in
