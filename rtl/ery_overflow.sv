@@ -42,8 +42,8 @@ module ery_overflow #(
   localparam int unsigned FAIL_GROUPS = (ENTRIES + FAIL_GROUP_W - 1) / FAIL_GROUP_W;
   localparam int unsigned FAIL_INDEX_W = ery_pkg::clog2_min1(FAIL_GROUP_W);
 
-  // key pipeline: group compare, entry reduce, table reduce
-  localparam int unsigned KEY_STAGES = 3;
+  // key pipeline: group compare and check, entry reduce, group search, table reduce
+  localparam int unsigned KEY_STAGES = 4;
 
   if (ENTRIES < 1 || ENTRIES > (1 << ROW_W) || RESULT_DELAY < KEY_STAGES) begin : g_bad_config
     $error(
@@ -101,26 +101,7 @@ module ery_overflow #(
   logic [INDEX_W-1:0] read_index;
   ery_pkg::scrub_rd_t admit_scrub;
   logic [ROW_W-1:0] admit_row;
-  ery_pkg::read_arg_t admit_read_arg;
-  logic admit_mux;
-  logic [ROW_W-1:0] select_row;
   logic [ENTRIES-1:0] read_select_q;
-
-  logic [INDEX_W-1:0] sweep_index_q;
-  logic sweep_s0_q;
-  logic sweep_s1_q;
-  logic sweep_s2_q;
-  logic sweep_s3_q;
-  logic [INDEX_W-1:0] sweep_s0_index_q;
-  logic [INDEX_W-1:0] sweep_s1_index_q;
-  logic [INDEX_W-1:0] sweep_s2_index_q;
-  logic [INDEX_W-1:0] sweep_s3_index_q;
-  logic sweep_s1_cancel_q;
-  logic sweep_s2_cancel_q;
-  logic sweep_s3_cancel_q;
-  logic sweep_cancel_now;
-  logic sweep_mark;
-  logic [CHECK_R-1:0] check_bits_q;
 
   logic [KEY_W-1:0] mask_q;
   logic [CW_W-1:0] table_q[ENTRIES];
@@ -136,6 +117,8 @@ module ery_overflow #(
   logic key_a_q;
   logic [ENTRIES-1:0][MATCH_GROUPS-1:0] miss_part_q;
   logic [ENTRIES-1:0][CW_GROUPS-1:0] parity_part_q;
+  logic [ENTRIES-1:0][CHECK_R-1:0][DATA_GROUPS-1:0] check_part;
+  logic [ENTRIES-1:0][CHECK_R-1:0][DATA_GROUPS-1:0] check_part_q;
   logic [ENTRIES-1:0][FLOW_W-1:0] flow_q;
   logic [ENTRIES-1:0] bad_a_q;
 
@@ -151,6 +134,13 @@ module ery_overflow #(
   logic [FAIL_GROUPS-1:0] group_failed;
   logic [FAIL_GROUPS-1:0][FAIL_INDEX_W-1:0] group_first;
   logic [FAIL_GROUPS-1:0] group_first_bad;
+  logic [ENTRIES-1:0] entry_uncorrectable;
+  logic [ENTRIES-1:0] failed_q;
+  logic [ENTRIES-1:0] uncorrectable_q;
+  logic key_c_q;
+  logic hit_c_q;
+  logic [FLOW_W-1:0] flow_or_c_q;
+  logic [FLOW_W-1:0] flow_and_c_q;
   logic [FAIL_GROUPS-1:0] group_failed_q;
   logic [FAIL_GROUPS-1:0][FAIL_INDEX_W-1:0] group_first_q;
   logic [FAIL_GROUPS-1:0] group_first_bad_q;
@@ -184,6 +174,9 @@ module ery_overflow #(
   logic cancel_q;
   logic write_hits_fix;
   logic cancel_now;
+  logic fix_marked;
+  logic scrub_single;
+  logic scrub_uncorrectable;
   logic mark_bad;
   logic fix_pending_q;
   logic fix_land;
@@ -209,19 +202,13 @@ module ery_overflow #(
   assign scrub_read = (slot_i.kind == ery_pkg::SLOT_SCRUB_RD);
   assign read_index = INDEX_W'(scrub_read ? scrub.row : token.row);
 
-  // the read row is decoded one slot ahead, so the 700-bit multiplexer starts from a one-hot register.
-  // A slot that needs no read lends the multiplexer to the background check.
+  // the read row is decoded one slot ahead, so the 700-bit multiplexer starts from a one-hot register
   assign admit_scrub = ery_pkg::slot_scrub_rd(admit_slot_i);
-  assign admit_read_arg = ery_pkg::token_read_arg(admit_token);
   assign admit_row = (admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD) ? admit_scrub.row : admit_token.row;
-  assign admit_mux = (admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD)
-      || ((admit_slot_i.kind == ery_pkg::SLOT_TOKEN) && (admit_token.op == ery_pkg::TOK_READ)
-          && (admit_token.level == ery_pkg::READ_LEVEL_OVERFLOW) && (admit_read_arg.lane == 1'(LANE)));
-  assign select_row = admit_mux ? admit_row : ROW_W'(sweep_index_q);
 
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      read_select_q[entry] <= (select_row == ROW_W'(entry));
+      read_select_q[entry] <= (admit_row == ROW_W'(entry));
     end
   end
 
@@ -270,8 +257,7 @@ module ery_overflow #(
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (slot_write && slot_index == INDEX_W'(entry)) begin
           bad_q[entry] <= 1'b0;
-        end else if ((mark_bad && fix_index_q == INDEX_W'(entry))
-            || (sweep_mark && sweep_s3_index_q == INDEX_W'(entry))) begin
+        end else if (mark_bad && fix_index_q == INDEX_W'(entry)) begin
           bad_q[entry] <= 1'b1;
         end
       end
@@ -303,6 +289,22 @@ module ery_overflow #(
     for (genvar group = 0; group < CW_GROUPS; group++) begin : g_parity
       assign parity_part[entry][group] = ^padded[group*GROUP_W+:GROUP_W];
     end
+
+    // syndrome partials, with the stored check bit folded into the first group
+    for (genvar i = 0; i < CHECK_R; i++) begin : g_check
+      logic [DATA_GROUPS*GROUP_W-1:0] covered_data;
+
+      assign covered_data = (DATA_GROUPS * GROUP_W)'(table_q[entry][DATA_W-1:0] & MASKS[i]);
+
+      for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_group
+        if (group == 0) begin : g_stored
+          assign check_part[entry][i][group] = (^covered_data[group*GROUP_W+:GROUP_W])
+              ^ table_q[entry][DATA_W+i];
+        end else begin : g_data
+          assign check_part[entry][i][group] = ^covered_data[group*GROUP_W+:GROUP_W];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -316,17 +318,28 @@ module ery_overflow #(
   always_ff @(posedge clk) begin
     miss_part_q <= miss_part;
     parity_part_q <= parity_part;
+    check_part_q <= check_part;
     flow_q <= flow;
     bad_a_q <= bad_q;
   end
 
   // entry reduce
+  // an entry fails on any nonzero syndrome, odd parity or bad mark, and it is uncorrectable when marked
+  // or when its syndrome names no single bit
   always_comb begin
+    logic [CHECK_R-1:0] syndrome;
+    logic odd;
     flow_or  = '0;
     flow_and = '1;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      for (int unsigned i = 0; i < CHECK_R; i++) begin
+        syndrome[i] = ^check_part_q[entry][i];
+      end
+      odd = ^parity_part_q[entry];
       hit[entry] = !(|miss_part_q[entry]);
-      failed[entry] = (^parity_part_q[entry]) || bad_a_q[entry];
+      failed[entry] = (|syndrome) || odd || bad_a_q[entry];
+      entry_uncorrectable[entry] = bad_a_q[entry] || ((|syndrome) && !odd)
+          || (odd && (syndrome > LAST_COLUMN) && ((syndrome & (syndrome - 1'b1)) != '0));
       flow_or = flow_or | (hit[entry] ? flow_q[entry] : '0);
       flow_and = flow_and & (hit[entry] ? flow_q[entry] : '1);
     end
@@ -335,23 +348,10 @@ module ery_overflow #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       key_b_q <= 1'b0;
+      key_c_q <= 1'b0;
     end else begin
       key_b_q <= key_a_q;
-    end
-  end
-
-  always_comb begin
-    for (int group = 0; group < FAIL_GROUPS; group++) begin
-      group_failed[group] = 1'b0;
-      group_first[group] = '0;
-      group_first_bad[group] = 1'b0;
-      for (int index = FAIL_GROUP_W - 1; index >= 0; index--) begin
-        if (group * FAIL_GROUP_W + index < ENTRIES && failed[group*FAIL_GROUP_W+index]) begin
-          group_failed[group] = 1'b1;
-          group_first[group] = FAIL_INDEX_W'(index);
-          group_first_bad[group] = bad_a_q[group*FAIL_GROUP_W+index];
-        end
-      end
+      key_c_q <= key_b_q;
     end
   end
 
@@ -359,6 +359,30 @@ module ery_overflow #(
     hit_b_q <= |hit;
     flow_or_q <= flow_or;
     flow_and_q <= flow_and;
+    failed_q <= failed;
+    uncorrectable_q <= entry_uncorrectable;
+  end
+
+  // group search
+  always_comb begin
+    for (int group = 0; group < FAIL_GROUPS; group++) begin
+      group_failed[group] = 1'b0;
+      group_first[group] = '0;
+      group_first_bad[group] = 1'b0;
+      for (int index = FAIL_GROUP_W - 1; index >= 0; index--) begin
+        if (group * FAIL_GROUP_W + index < ENTRIES && failed_q[group*FAIL_GROUP_W+index]) begin
+          group_failed[group] = 1'b1;
+          group_first[group] = FAIL_INDEX_W'(index);
+          group_first_bad[group] = uncorrectable_q[group*FAIL_GROUP_W+index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hit_c_q <= hit_b_q;
+    flow_or_c_q <= flow_or_q;
+    flow_and_c_q <= flow_and_q;
     group_failed_q <= group_failed;
     group_first_q <= group_first;
     group_first_bad_q <= group_first_bad;
@@ -378,10 +402,10 @@ module ery_overflow #(
 
   always_comb begin
     res_next = '0;
-    if (key_b_q) begin
-      res_next.hit = hit_b_q;
-      res_next.flow = flow_or_q;
-      res_next.conflict = hit_b_q && (flow_or_q != flow_and_q);
+    if (key_c_q) begin
+      res_next.hit = hit_c_q;
+      res_next.flow = flow_or_c_q;
+      res_next.conflict = hit_c_q && (flow_or_c_q != flow_and_c_q);
       res_next.ecc_err = |group_failed_q;
       res_next.err_level = ery_pkg::READ_LEVEL_OVERFLOW;
       res_next.err_row = ROW_W'(failed_index);
@@ -420,7 +444,9 @@ module ery_overflow #(
   end
 
   always_ff @(posedge clk) begin
-    capture_q <= selected;
+    if (scrub_read || read_token) begin
+      capture_q <= selected;
+    end
     if (read_token) begin
       read_tag_q <= token.cpl_tag;
     end
@@ -475,12 +501,11 @@ module ery_overflow #(
     for (int unsigned group = 0; group < CW_GROUPS; group++) begin
       scrub_parity_part_q[group] <= ^capture_padded[group*GROUP_W+:GROUP_W];
     end
-    check_bits_q <= capture_q[DATA_W+:CHECK_R];
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < CHECK_R; i++) begin
-      syndrome_q[i] <= (^syndrome_part_q[i]) ^ check_bits_q[i];
+      syndrome_q[i] <= (^syndrome_part_q[i]) ^ fix_codeword_q[DATA_W+i];
     end
     scrub_parity_q <= ^scrub_parity_part_q;
   end
@@ -513,7 +538,11 @@ module ery_overflow #(
   // a slot that writes the entry from the scrub read on wins over the correction and the bad mark
   assign write_hits_fix = slot_write && (slot_index == fix_index_q);
   assign cancel_now = cancel_q || write_hits_fix;
-  assign mark_bad = scrub_s3_q && in_table_s3_q && uncorrectable && !cancel_now;
+  // a marked entry is never corrected, because a further upset can make it look like a single error
+  assign fix_marked = bad_q[fix_index_q];
+  assign scrub_single = single && !fix_marked;
+  assign scrub_uncorrectable = uncorrectable || fix_marked;
+  assign mark_bad = scrub_s3_q && in_table_s3_q && scrub_uncorrectable && !cancel_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -527,55 +556,21 @@ module ery_overflow #(
       end
 
       if (scrub_s3_q) begin
-        fix_pending_q <= in_table_s3_q && single && !cancel_now;
+        fix_pending_q <= in_table_s3_q && scrub_single && !cancel_now;
       end else if (fix_pending_q && (write_hits_fix || fix_land)) begin
         fix_pending_q <= 1'b0;
       end
     end
   end
 
-  // background check
-  // every entry is decoded in turn through the lent multiplexer, so an even-weight error, which the
-  // parity misses, is marked within one turn. Single errors are left to the parity and the scrub.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_index_q <= '0;
-      sweep_s0_q <= 1'b0;
-      sweep_s1_q <= 1'b0;
-      sweep_s2_q <= 1'b0;
-      sweep_s3_q <= 1'b0;
-    end else begin
-      if (!admit_mux) begin
-        sweep_index_q <= (sweep_index_q == INDEX_W'(ENTRIES - 1)) ? '0 : sweep_index_q + 1'b1;
-      end
-      sweep_s0_q <= !admit_mux;
-      sweep_s1_q <= sweep_s0_q;
-      sweep_s2_q <= sweep_s1_q;
-      sweep_s3_q <= sweep_s2_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sweep_s0_index_q  <= sweep_index_q;
-    sweep_s1_index_q  <= sweep_s0_index_q;
-    sweep_s2_index_q  <= sweep_s1_index_q;
-    sweep_s3_index_q  <= sweep_s2_index_q;
-    sweep_s1_cancel_q <= write_any && (write_index == sweep_s0_index_q);
-    sweep_s2_cancel_q <= sweep_s1_cancel_q || (write_any && (write_index == sweep_s1_index_q));
-    sweep_s3_cancel_q <= sweep_s2_cancel_q || (write_any && (write_index == sweep_s2_index_q));
-  end
-
-  assign sweep_cancel_now = sweep_s3_cancel_q || (write_any && (write_index == sweep_s3_index_q));
-  assign sweep_mark = sweep_s3_q && uncorrectable && !sweep_cancel_now;
-
   // report to the scrubber
   // a single error is reported once its correction has landed or been cancelled
   always_comb begin
     check_next = '0;
-    if (scrub_s3_q && !(in_table_s3_q && single && !cancel_now)) begin
+    if (scrub_s3_q && !(in_table_s3_q && scrub_single && !cancel_now)) begin
       check_next.valid = 1'b1;
-      check_next.single = in_table_s3_q && single;
-      check_next.uncorrectable = in_table_s3_q && uncorrectable;
+      check_next.single = in_table_s3_q && scrub_single;
+      check_next.uncorrectable = in_table_s3_q && scrub_uncorrectable;
     end else if (fix_pending_q && (write_hits_fix || fix_land)) begin
       check_next.valid = 1'b1;
       check_next.single = 1'b1;
@@ -607,7 +602,6 @@ module ery_overflow #(
     token.last,
     token.batch_len,
     read_arg.flow,
-    admit_read_arg.flow,
     admit_scrub.found,
     admit_scrub.tree,
     admit_scrub.level,
@@ -643,9 +637,6 @@ module ery_overflow #(
   assert property (@(posedge clk) disable iff (!rst_n)
       check_o.valid |-> !(check_o.single && check_o.uncorrectable)
           && (!check_o.corrected || check_o.single));
-
-  one_reader_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_s0_q && (scrub_read || read_token)));
 
   correction_lands_on_free_port :
   assert property (@(posedge clk) disable iff (!rst_n) fix_land |-> !token_write && !init_write);

@@ -32,8 +32,6 @@ class OverflowBench:
         self.masks = []
         self.pending = []
         self.scrub = None
-        self.sweep_index = 0
-        self.sweeps = []
         self.write_positions = []
         self.marked_positions = []
         self.cycle = 0
@@ -97,14 +95,17 @@ class OverflowBench:
             entry = OverflowEntry.unpack(codeword & ((1 << OVF_CODE.k) - 1))
             if entry.hits(key):
                 flows.append(entry.flow)
-            if codeword.bit_count() & 1 or self.bad[index]:
+            if not OVF_CODE.is_clean(codeword) or self.bad[index]:
                 failed.append(index)
         flow_or = 0
         for flow in flows:
             flow_or |= flow
         return {"hit": int(bool(flows)), "flow": flow_or, "conflict": int(len(set(flows)) > 1),
                 "ecc_err": int(bool(failed)), "err_row": failed[0] if failed else None,
-                "err_uncorrectable": int(bool(failed) and self.bad[failed[0]])}
+                "err_uncorrectable": int(bool(failed) and (self.bad[failed[0]] or self.uncorrectable(failed[0])))}
+
+    def uncorrectable(self, index):
+        return OVF_CODE.decode(self.table[index]).state in (EccState.DOUBLE, EccState.UNCORRECTABLE)
 
     def writes(self, kind, row):
         return (kind == "write") or (kind == "init" and row < self.entries)
@@ -112,11 +113,7 @@ class OverflowBench:
     def apply(self, slot, position):
         """The slot is at the overflow position in cycle `position`; the table changes at its end."""
         kind, _, row, extra = slot
-        if not (kind == "scrub" or (kind == "read" and extra[0] == self.lane)):
-            index = self.sweep_index
-            self.sweeps.append({"index": index, "start": position, "cancel": False,
-                                "state": OVF_CODE.decode(self.table[index]).state})
-            self.sweep_index = (index + 1) % self.entries
+        marked = list(self.bad)
         if kind == "key":
             self.expect_res[position + self.delay] = self.lookup(row)
             if self.expect_res[position + self.delay]["err_uncorrectable"]:
@@ -131,43 +128,28 @@ class OverflowBench:
             codeword = self.table[row] if row < self.entries else 0
             self.scrub = {"row": row, "start": position, "state": OVF_CODE.decode(codeword),
                           "codeword": codeword, "cancel": False, "pending": False}
-        written = {row} if self.writes(kind, row) else set()
-        if written:
+        if self.writes(kind, row):
             self.table[row] = extra if kind == "write" else 0
             self.bad[row] = False
-        landed = self.step_scrub(kind, row, position)
-        if landed is not None:
-            written.add(landed)
-        self.step_sweeps(written, position)
+        self.step_scrub(kind, row, position, marked)
 
-    def step_sweeps(self, written, position):
-        """The background check reads one entry in every cycle that no scrub read or overflow read of the
-        lane takes, and marks an entry that fails other than by a single error three cycles later,
-        unless that entry is written from the read on."""
-        for sweep in self.sweeps:
-            if sweep["index"] in written:
-                sweep["cancel"] = True
-        due = [sweep for sweep in self.sweeps if sweep["start"] + SCRUB_DECODE == position]
-        for sweep in due:
-            if sweep["state"] in (EccState.DOUBLE, EccState.UNCORRECTABLE) and not sweep["cancel"]:
-                self.bad[sweep["index"]] = True
-        self.sweeps = [sweep for sweep in self.sweeps if sweep["start"] + SCRUB_DECODE > position]
-
-    def step_scrub(self, kind, row, position):
+    def step_scrub(self, kind, row, position, marked):
         scrub = self.scrub
         if scrub is None:
-            return None
+            return
         wrote_row = self.writes(kind, row) and row == scrub["row"]
         if position > scrub["start"] and wrote_row:
             scrub["cancel"] = True
         in_table = scrub["row"] < self.entries
         state = scrub["state"].state if in_table else EccState.CLEAN
         if position == scrub["start"] + SCRUB_DECODE:
-            single = state == EccState.SINGLE
-            unc = state in (EccState.DOUBLE, EccState.UNCORRECTABLE)
+            # a marked entry is never corrected
+            was_marked = in_table and marked[scrub["row"]]
+            single = state == EccState.SINGLE and not was_marked
+            unc = state in (EccState.DOUBLE, EccState.UNCORRECTABLE) or was_marked
             if single and not scrub["cancel"]:
                 scrub["pending"] = True
-                return None
+                return
             if unc and not scrub["cancel"]:
                 self.bad[scrub["row"]] = True
             self.expect_check[position + 1] = (1, int(single), int(unc), 0)
@@ -180,8 +162,6 @@ class OverflowBench:
                 self.table[scrub["row"]] = OVF_CODE.encode(scrub["state"].data)
                 self.expect_check[position + 1] = (1, 1, 0, 1)
                 self.scrub = None
-                return scrub["row"]
-        return None
 
     # run
     async def start(self):
@@ -192,7 +172,6 @@ class OverflowBench:
         dut.mask_i.value = 0
         await start_clock(dut)
         await reset(dut)
-        self.apply(self.bubble(), self.cycle)
         for row in range(self.entries + 2):
             self.pending.append(self.init_slot(row))
         await self.drain()
@@ -211,8 +190,6 @@ class OverflowBench:
         self.expect_read.clear()
         self.expect_check.clear()
         self.bad = [False] * self.entries
-        self.sweeps = []
-        self.sweep_index = 0
         for _ in range(3):
             await ReadOnly()
             self.observe()
@@ -220,7 +197,6 @@ class OverflowBench:
             self.cycle += 1
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        self.apply(self.bubble(), self.cycle)
         for row in range(self.entries):
             self.pending.append(self.init_slot(row))
         await self.drain()
@@ -456,14 +432,12 @@ async def correction_waits_for_free_slot(dut):
 
 
 @cocotb.test()
-async def double_error_marked_without_scrub(dut):
-    """With no scrub read at all, a double error written into any entry is marked by the background check,
-    and keys that reach the table at most ovf_entries + 4 cycles after the write report it, also while
-    overflow reads of the lane take the multiplexer now and then."""
+async def double_error_fails_keys_at_once(dut):
+    """A double error written into any entry, with no scrub read at all, fails the key right behind the
+    write as uncorrectable, also when the entry no longer matches or newly matches the key."""
     bench = OverflowBench(dut, 16)
     await bench.start()
     rng = bench.rng
-    worst = 0
     for trial in range(40):
         for index in range(bench.entries):
             bench.queue(bench.write_slot(index, bench.random_entry()))
@@ -471,21 +445,11 @@ async def double_error_marked_without_scrub(dut):
         bench.marked_positions.clear()
         row = rng.randrange(bench.entries)
         bench.queue(bench.write_slot(row, bench.random_entry(), flips_for(rng, "double")))
-        reads = 0
-        for _ in range(bench.entries + 8):
-            if trial % 2 and rng.random() < 0.05:
-                bench.queue(bench.read_slot(rng.randrange(bench.entries), bench.lane, rng.randrange(128)))
-                reads += 1
-            else:
-                bench.queue(bench.key_slot(bench.random_key()))
+        for _ in range(4):
+            bench.queue(bench.key_slot(bench.random_key()))
         await bench.drain()
         written = bench.write_positions[-1]
-        if not bench.marked_positions:
-            raise CheckError(f"trial {trial}: the double error in entry {row} was never marked")
-        delay = bench.marked_positions[0] - written
-        if delay > bench.entries + 4 + reads:
-            raise CheckError(f"trial {trial}: entry {row} marked for keys {delay} cycles after its write, "
-                             f"bound {bench.entries + 4 + reads}")
-        worst = max(worst, delay - reads)
-    dut._log.info("longest delay from a double error to the first marked key: %d cycles", worst)
-    bench.finish(bad=40)
+        if bench.marked_positions[:1] != [written + 1]:
+            raise CheckError(f"trial {trial}: the key behind the double error in entry {row} at {written} "
+                             f"was not failed as uncorrectable ({bench.marked_positions[:4]})")
+    bench.finish(bad=160)
