@@ -124,8 +124,8 @@ unit takes a read's codeword one cycle later. The multiplexer's one-hot select i
 one position earlier and registered, because the decode and its fan-out to 128 entries of 700 bits do
 not fit the cycle of the multiplexer.
 
-The compare takes three cycles. Every partial result is registered from the table in the key's own
-cycle, so a write one slot behind the key cannot reach any part of its result.
+The compare and the check take four cycles. Every partial result is registered from the table in the
+key's own cycle, so a write one slot behind the key cannot reach any part of its result.
 
 .. list-table::
    :header-rows: 1
@@ -133,16 +133,18 @@ cycle, so a write one slot behind the key cannot reach any part of its result.
    * - Cycle
      - Work
    * - 1
-     - per entry, (key ^ value) & mask reduced in four groups of 84 bits and the codeword's parity in
-       eleven groups of 64 bits, with the flow and the bad mark registered beside them
+     - per entry, (key ^ value) & mask reduced in four groups of 84 bits, each syndrome bit in eleven
+       groups of 64 data bits and the codeword's parity in eleven groups of 64 bits, with the flow and
+       the bad mark registered beside them
    * - 2
-     - per entry, hit and parity, then the OR and the AND of the hitting entries' flows, and the lowest
-       failing entry in each group of 16 entries
+     - per entry, hit, syndrome, parity and class, then the OR and the AND of the hitting entries' flows
    * - 3
-     - hit, conflict where the OR and the AND differ, error on any odd parity or bad mark, and the lowest
-       failing entry of the lowest failing group, with its mark
+     - the lowest failing entry in each group of 16 entries
+   * - 4
+     - hit, conflict where the OR and the AND differ, error on any failing entry, and the lowest failing
+       entry of the lowest failing group, with its class
 
-The result then rides a register chain beside the slot chain (36 registers at full size, 15 at reduced
+The result then rides a register chain beside the slot chain (35 registers at full size, 14 at reduced
 size) and reaches the merger in the same cycle as the trees' results.
 
 Memory protection
@@ -175,16 +177,15 @@ itself, so a token on the slot output in the same cycle as the grant decision ca
 write carries the token layout and is written by the stages exactly as a node or rule-slot token, but it
 is not counted, stamped or sent to the command processor.
 
-The overflow table is checked differently, because a full SECDED check of 128 entries of 700 bits in
-every cycle would take about half a million XOR gates per lane. Keys see only the overall parity of every
-entry, which takes about 90,000 XOR gates per lane, and a bad mark per entry. One decoder takes the
-capture register over three cycles (partial syndromes, syndrome and parity, flip). In a cycle whose slot
-reads nothing, the multiplexer is lent to a background check that steps through the entries, and the
-decoder marks an entry bad that fails other than by a single error, so an even-weight error is caught
-within one turn of the table. For a scrub read the decoder also corrects a single error, on a copy of the
-capture register. A single error is corrected through the table's one write port in the
-first cycle after that in which no slot writes the table, and a double or other uncorrectable error sets
-the entry's bad mark. A slot that writes the entry first cancels either, and any write clears the mark.
+The overflow table checks every entry in full for every key. The syndrome and parity trees of 128
+entries of 700 bits take about half a million XOR gates per lane, which is small beside the SRAM macros,
+and they are cut into groups of 64 bits so that they fit the cycle beside the compare. A scrub read of an
+entry is decoded once more from the capture register over three cycles (partial syndromes, syndrome and
+parity, flip), on a copy of that register. A single error is corrected through the table's one write port
+in the first cycle after that in which no slot writes the table, and a double or other uncorrectable
+error sets the entry's bad mark. A slot that writes the entry first cancels either, and only a write
+clears the mark. An entry with a bad mark is never corrected, because a further upset can make it look
+like a single error and the correction would then write a clean codeword of wrong data.
 The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.
 The scrubber holds the tree rows' events of that read until the report arrives, so the overflow event
 reaches the log first, and it counts the correction in ``ECC_CORRECTED``. Because the correction needs

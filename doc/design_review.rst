@@ -132,10 +132,9 @@ Second review
      - Overflow entries carry no check bits. One upset in an entry's flow index sends every matching key
        to a wrong flow with a clean hit.
      - high
-     - Each overflow entry is a SECDED codeword. The lookup takes every entry's overall parity beside the
-       compare and fails every key of the lane (cause 3) on odd parity or a bad mark. The scrub decodes
-       the entry in full, corrects a single error in place and marks any other error bad, and a
-       background check marks such an entry within one turn of the table (row 28).
+     - Each overflow entry is a SECDED codeword. The lookup checks every entry's syndrome and parity
+       beside the compare and fails every key of the lane (cause 3) on any failing or marked entry. The
+       scrub decodes the entry in full, corrects a single error in place and marks any other error bad.
      - ``OverflowSingleErrorTest``, ``OverflowDoubleErrorTest``, unit ``keys_against_random_entries``,
        ``scrub_corrects_single_and_marks_double`` (``overflow``)
    * - 15
@@ -278,8 +277,8 @@ read-back.
 Overflow table
 --------------
 
-The check of row 14 was changed when the overflow table was designed. The row below gives the fault of
-the first fix and the change.
+The overflow table was reviewed again once it was built, and the rows below are what that review
+found.
 
 .. list-table::
    :header-rows: 1
@@ -291,16 +290,17 @@ the first fix and the change.
      - Fix
      - Covering test
    * - 28
-     - The full SECDED check of every overflow entry in every cycle, as row 14 first had it, takes ten
-       syndrome trees of up to 350 inputs and a 700-input parity per entry, about 490,000 XOR gates per
-       lane at 128 entries, and does not fit one 575 MHz cycle beside the compare.
-     - medium
-     - Keys see only each entry's overall parity, pipelined over two cycles (about 90,000 XOR gates per
-       lane), and a bad mark. One decoder of three cycles serves the scrub read, which corrects a single
-       error in place, and a background check that reads the entries in turn through the read
-       multiplexer in every slot that no read needs. Both mark an entry bad that fails other than by a
-       single error. An odd-weight error fails keys at once, and an even-weight error within
-       ``ovf_entries`` + 4 slots plus the reads in between, whatever SCRUB_PERIOD holds, which the
-       specification states. Keys inside that window can still be answered from the entry as stored.
-     - ``OverflowDoubleErrorTest``, unit ``double_error_marked_without_scrub``,
-       ``scrub_corrects_single_and_marks_double``, ``writes_cancel_correction`` (``overflow``)
+     - The plan had keys check only each entry's overall parity, to save the syndrome trees. An empty
+       entry written with flips at 688 and 672 becomes valid, flow 1, mask zero, with even parity, and
+       every key of the lane hits flow 1 with no error until a scrub reads the entry.
+     - high
+     - Keys check every entry's full syndrome and parity, in groups of 64 bits registered in the key's
+       own cycle (about 3,500 XOR gates per entry), so any error in any entry fails every key of the lane.
+     - ``OverflowDoubleErrorTest``, unit ``double_error_fails_keys_at_once`` (``overflow``)
+   * - 29
+     - A third upset on an entry marked bad can look like a single error. Its scrub would then write a
+       clean codeword of wrong data into the entry.
+     - low
+     - A scrub never corrects an entry that carries a bad mark and reports it as uncorrectable. Only a
+       write clears the mark.
+     - none, no command can plant an error in an entry without writing it, which clears the mark

@@ -625,10 +625,9 @@ An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codewor
      - ``key_t`` layout, 1 compares the bit
 
 An entry hits when it is valid and the key equals the value in every bit the mask selects. Every entry
-of the lane's overflow table is compared with every key. The lookup checks an entry only by its overall
-parity, the XOR of all 700 codeword bits, and by a bad mark that a full decode of the entry sets when
-the entry fails other than by a single error (see `Scrubbing and the error log`_). It compares the
-entry's bits as they are stored and never corrects them.
+of the lane's overflow table, valid or not, is compared with every key and checked in full for every key.
+An entry also fails its check while a scrub has marked it bad (see `Scrubbing and the error log`_). The
+lookup compares the entry's bits as they are stored and never corrects them.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -646,7 +645,7 @@ result is the first case that applies:
    * - a row the key read in a live tree fails its check
      - error
      - 1
-   * - an overflow entry, valid or not, has odd parity or is marked bad
+   * - an overflow entry, valid or not, fails its check or is marked bad
      - error
      - 3
    * - the hits of the live trees, of the slots within each leaf row and of the overflow table carry
@@ -660,12 +659,8 @@ result is the first case that applies:
      - miss
      - 0
 
-A tree row fails its check on any nonzero syndrome or parity. The lookup path never corrects. An error
-of odd weight in an overflow entry therefore fails every key of the lane at once, while one of even
-weight, such as a double error, is seen by keys only once the entry has been decoded and marked, within
-the bound given in `Scrubbing and the error log`_. One
-flow index seen several times is a hit, which is what a move between trees produces while both copies
-are in place.
+A check fails on any nonzero syndrome or parity. The lookup path never corrects. One flow index seen
+several times is a hit, which is what a move between trees produces while both copies are in place.
 
 The trees are live after reset except the last, which is the spare. A rebuild writes the spare with
 ordinary tokens while it is not live and then swaps the mask with one tree-map write, after which the old
@@ -1284,21 +1279,12 @@ that lane:
   marked bad after the third slot,
 * an overflow write to the entry in an earlier slot cancels the correction or the mark, and the write's
   data stays,
-* a write to an entry clears its bad mark.
+* an entry that is marked bad is never corrected, and its scrub reports it as uncorrectable,
+* a write to an entry clears its bad mark, and nothing else does.
 
 Keys behind the correction read the corrected entry. Keys behind the mark fail the overflow check until
 the entry is written, and a lookup event that names the entry gives it as uncorrectable. Scrubbing never
 changes a key's result otherwise.
-
-Each lane also decodes its overflow entries in turn, whatever ``SCRUB_PERIOD`` holds. In every slot that
-is neither a scrub read nor a read of that lane's overflow table, it reads the entry at an index that
-steps through the table from entry 0 after reset. An entry that fails other than by a single error is
-marked bad after the third slot behind the one that read it, unless a slot from that one on writes the
-entry. This check logs no event, and it leaves single errors to the parity check and the scrub. An
-even-weight error in an entry is therefore seen by every key that reaches the table ``ovf_entries`` + 4
-slots or more after the error appeared (132 at full size, 20 at reduced size), plus one slot for each
-scrub read and each overflow read of the lane in between. Keys before that are answered from the entry
-as stored.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
@@ -1306,8 +1292,8 @@ full (16 entries) is dropped and counted. Software reads the oldest entry in the
 it by writing ``ELOG_POP``, which is ignored when the log is empty. A lookup event names the first
 failing row of the key, which is the lowest live tree with an error, and within it the first row of the
 walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
-tree has one, as the lowest failing entry, and it is uncorrectable only when that entry is marked bad.
-Otherwise its index goes to the scrubber as the hint of a correctable row.
+tree has one, as the lowest failing entry, and it is uncorrectable when that entry is marked bad or
+does not hold a single error. Otherwise its index goes to the scrubber as the hint of a correctable row.
 
 A read-back event names the row that a read returned with its class, in the named lane, with tree 0 for
 counters and overflow entries. A counter read gives one event per failing bank, with the bank as slot
