@@ -75,7 +75,7 @@ class Model:
     """
 
     def __init__(self, cfg=REDUCED, build=BUILD_NOW, inject_en=False, cpl_size_log2=8,
-                 root_checked=True, oracle="linear", strict=False, ovf_check="parity"):
+                 root_checked=True, oracle="linear", strict=False, ovf_check="secded"):
         if oracle not in ("linear", "walk"):
             raise ValueError("oracle is 'linear' or 'walk'")
         if ovf_check not in ("secded", "parity"):

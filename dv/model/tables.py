@@ -131,7 +131,7 @@ class TableState:
 
     # The lookup compares the entries as stored and checks only their overall parity, so an error of
     # even weight is hidden from keys until a scrub marks the entry. check="secded" is the full check.
-    def overflow_view(self, check="parity"):
+    def overflow_view(self, check="secded"):
         key = (self.version, check)
         if self._overflow_cache is not None and self._overflow_cache[0] == key:
             return self._overflow_cache[1]

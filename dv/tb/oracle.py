@@ -3,7 +3,7 @@ from dv.model.validate import BUILD_NOW
 
 
 class HostModel:
-    def __init__(self, cfg, inject_en=False, cpl_size_log2=8, build=BUILD_NOW, ovf_check="parity"):
+    def __init__(self, cfg, inject_en=False, cpl_size_log2=8, build=BUILD_NOW, ovf_check="secded"):
         self.cfg = cfg
         self.inject_en = inject_en
         self.cpl_size_log2 = cpl_size_log2

@@ -846,7 +846,7 @@ class OverflowScoreboard(ExtScoreboard):
 class OverflowEnv(ExtEnv):
     def build_phase(self):
         super().build_phase()
-        self.host = OverflowHostModel(self.cfg, build=BUILD_COMPLETE, ovf_check="parity")
+        self.host = OverflowHostModel(self.cfg, build=BUILD_COMPLETE, ovf_check="secded")
         self.ring.host_model = self.host
         for board in self.scoreboards:
             board.__class__ = OverflowScoreboard
@@ -1059,17 +1059,6 @@ class OverflowCauseOrderTest(OverflowEccTest):
         await env.check_final_stamp()
 
 
-async def until_marked(env, key, limit):
-    start = env.bench.cycle
-    while not all(key in board.marked for board in env.scoreboards):
-        if env.bench.cycle - start > limit:
-            lanes = [board.lane for board in env.scoreboards if key not in board.marked]
-            env.bench.fail(f"overflow entry {key[0][3]} not marked in lanes {lanes} within {limit} cycles")
-        await env.bench.wait(100)
-        env.check_answers()
-    return env.bench.cycle - start
-
-
 def cause3(env):
     return [board.causes.get(3, 0) for board in env.scoreboards]
 
@@ -1080,10 +1069,10 @@ def since(env, before):
 
 @pyuvm.test()
 class OverflowDoubleErrorTest(OverflowEccTest):
-    """A double-bit error planted in an overflow entry is compared as stored until the scrub walk marks
-    the entry, and from then on every key of the lane is an error with cause 3 until the host rewrites
-    the entry. Scrubs and lookups log it as uncorrectable and nothing corrects it. Two equal injection
-    positions write the entry clean, and an invalid entry with a double error fails keys once marked."""
+    """A double-bit error planted in an overflow entry makes every key of the lane an error with cause 3
+    from the key behind the write on, until the host rewrites the entry. Scrubs and lookups log it as
+    uncorrectable and nothing corrects it. Two equal injection positions write the entry clean, and an
+    invalid entry with a double error fails keys as well."""
 
     async def scenario(self, env):
         bench = env.bench
@@ -1102,18 +1091,16 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         bench.check(not any(since(env, before)),
                     f"cause-3 results by lane {since(env, before)} after a write with two equal positions")
 
-        # the mask bit flip changes which keys hit, and keys see it until the walk marks the entry
-        key = (place, ports.codeword(index, [130, 690]))
+        # the lookup decodes every entry, so keys fail from the write on, before any scrub read
         start = bench.cycle
+        before = cause3(env)
         await env.load(ports.rewrite(index, inject=[130, 690]))
         await bench.wait(600)
         env.check_answers()
-        bench.check(not any(since(env, before)), f"cause-3 results by lane {since(env, before)} before a scrub "
-                                                 f"read the entry")
+        bench.check(all(since(env, before)), f"cause-3 results by lane {since(env, before)} with no scrub read "
+                                             f"of the double error")
         await env.set_scrub(2)
         env.bench.budget += 2 * self.walk_cycles(env)
-        took = await until_marked(env, key, self.walk_cycles(env))
-        self.logger.info("measured: double error marked in both lanes %d cycles after the walk started", took)
         await bench.wait(2500)
         await env.set_scrub(0)
         env.stop_keys()
@@ -1161,15 +1148,19 @@ class OverflowDoubleErrorTest(OverflowEccTest):
         bench.check(counts[0] == 0, f"ECC_CORRECTED reads {counts[0]} after the rewrite")
         env.elog.reset()
 
-        # an entry written invalid, with two flips, fails keys once marked
+        # an entry written invalid, with two flips, fails keys as well
         other = 13
-        key = ((place_of(other)), OVF_CODE.inject(0, [0, 1]))
         await env.load(ports.write(other, valid=0))
         env.offer(keys, 0.5)
         start = bench.cycle
+        before = cause3(env)
         await env.load(ovf_write(other, OverflowEntry(), inject=[0, 1]))
+        await bench.wait(300)
+        env.check_answers()
+        bench.check(all(since(env, before)), f"cause-3 results by lane {since(env, before)} after an invalid "
+                                             f"entry was written with a double error")
         await env.set_scrub(2)
-        await until_marked(env, key, self.walk_cycles(env))
+        await bench.wait(self.walk_cycles(env))
         await env.set_scrub(0)
         await bench.wait(200)
         await env.load(ovf_write(other, OverflowEntry()))
