@@ -453,3 +453,44 @@ async def double_error_fails_keys_at_once(dut):
             raise CheckError(f"trial {trial}: the key behind the double error in entry {row} at {written} "
                              f"was not failed as uncorrectable ({bench.marked_positions[:4]})")
     bench.finish(bad=160)
+
+
+@cocotb.test()
+async def marked_entry_never_corrected(dut):
+    """An entry marked bad for a double error takes a third upset through the testbench's back door, so
+    that its syndrome names a single bit. Its scrub must report it uncorrectable, leave the entry as it
+    is and keep the mark, and only a write clears the mark."""
+    bench = OverflowBench(dut, 17)
+    await bench.start()
+    rng = bench.rng
+    done = 0
+    for trial in range(40):
+        for index in range(bench.entries):
+            bench.queue(bench.write_slot(index, bench.random_entry()))
+        await bench.drain()
+        row = rng.randrange(bench.entries)
+        bench.queue(bench.write_slot(row, bench.random_entry(), flips_for(rng, "double")))
+        bench.queue(bench.scrub_slot(row))
+        await bench.drain()
+        if not bench.bad[row]:
+            raise CheckError(f"trial {trial}: the double error in entry {row} was not marked")
+        third = [bit for bit in range(OVF_CODE.width)
+                 if OVF_CODE.decode(bench.table[row] ^ (1 << bit)).state == EccState.SINGLE]
+        if not third:
+            continue
+        upset = bench.table[row] ^ (1 << rng.choice(third))
+        await FallingEdge(dut.clk)
+        dut.dut.table_q[row].value = upset
+        bench.table[row] = upset
+        bench.queue(bench.scrub_slot(row))
+        for _ in range(4):
+            bench.queue(bench.key_slot(bench.key_near(row)))
+        await bench.drain()
+        if not bench.bad[row] or bench.table[row] != upset:
+            raise CheckError(f"trial {trial}: the model corrected or cleared the marked entry {row}")
+        bench.queue(bench.read_slot(row, bench.lane, trial))
+        await bench.drain()
+        done += 1
+    if done < 20:
+        raise CheckError(f"only {done} marked entries took a third upset that looks like a single error")
+    bench.finish(marked=40)
