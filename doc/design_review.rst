@@ -303,4 +303,5 @@ found.
      - low
      - A scrub never corrects an entry that carries a bad mark and reports it as uncorrectable. Only a
        write clears the mark.
-     - none, no command can plant an error in an entry without writing it, which clears the mark
+     - unit ``marked_entry_never_corrected`` (``overflow``), which plants the third upset through the
+       testbench, because no command can plant an error in an entry without writing it
