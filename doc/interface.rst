@@ -1772,10 +1772,11 @@ Writes on the AXI4 master
 Protocol models
 ---------------
 
-The token protocol and the statistics pipeline are each checked by a Murphi model in ``dv/murphi``, at
-the smallest sizes at which requests collide. ``make model`` runs both outside CI and fails on any error,
-broken invariant or deadlock. Both pass at the sizes below, and no larger size was checked. The token
-model ran on eight threads of a shared machine.
+The token protocol, the overflow table's write and scrub paths and the statistics pipeline are each
+checked by a Murphi model in ``dv/murphi``, at the smallest sizes at which requests collide. ``make
+model`` runs all three outside CI and fails on any error, broken invariant or deadlock. All three pass
+at the sizes below, and no larger size was checked. The token and overflow models ran on eight threads
+of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1790,6 +1791,11 @@ model ran on eight threads of a shared machine.
        4 commands and 2 keys per lane in each run, 1 single-bit upset
      - 11,045,810
      - 142 s
+   * - ``ovf_protocol.m``
+     - 2 lanes, 2 overflow entries, token FIFOs of 3, mask FIFOs of 2, largest batch 2, 3 commands
+       per run, 3 single-bit upsets per run
+     - 5,490,165
+     - 39 s
    * - ``stats_rmw.m``
      - 1 counter bank, 2 flows, write 3 cycles after the read, 3 hits per run
      - 4,991
@@ -1821,12 +1827,61 @@ The model checks that:
   the keys and not from the merger's count,
 * no FIFO, result buffer or completion buffer overflows, and no state deadlocks.
 
-It leaves out read tokens and their return buffer, overflow writes and the mask side FIFO, tree-map
-writes, the token credits and the one-in-N share (a lane may admit a token in any step), maintenance
-priority, key contents and answers, the SECDED code (a row is only marked as in error), the scrubber's
-walk, completion ring wrap and the host's consumer index (the host takes completions at any time,
-including not for a while), and reset. The model lets one fence and one flush be open together. The
-block keeps at most one of either open, which lies within what the model explores.
+It leaves out read tokens and their return buffer, overflow writes and the mask side FIFO (see
+`Overflow model`_), tree-map writes, the token credits and the one-in-N share (a lane may admit a token
+in any step), maintenance priority, key contents and answers, the SECDED code (a row is only marked as
+in error), the scrubber's walk, completion ring wrap and the host's consumer index (the host takes
+completions at any time, including not for a while), and reset. The model lets one fence and one flush
+be open together. The block keeps at most one of either open, which lies within what the model explores.
+
+Overflow model
+~~~~~~~~~~~~~~
+
+The model follows overflow writes from the parser into each lane's overflow table, and the scrub decode
+of an entry, cycle by cycle. The parser issues single writes and batches that commit or roll back, made
+of overflow writes and tree writes, which stand for every token without a mask half. An overflow write
+is pushed into both token FIFOs and both mask FIFOs in one step, and only when all four have room,
+while a tree write needs room in the token FIFOs alone. The next command of a batch is chosen before the
+parser looks for room, as a fetched command is. Each lane steps on its own through two slot positions,
+the root and the overflow table. A token leaves the token FIFO for the root, pops its mask as it moves
+to the table position, and writes its entry there. A lane admits the tokens of a batch in consecutive
+slots, and otherwise a token, an empty slot (a key or a bubble) or a scrub read of an entry that holds
+an error.
+
+An entry is held as the write whose data it carries and its number of flipped bits. An upset adds one,
+and a write or a correction clears them. A run has three upsets, and a third flip is placed only on an
+entry already marked bad, where it is taken to decode as a single error, because SECDED promises nothing
+for three flips in an entry that no scrub has marked. A scrub read starts the decode at the table
+position. Counted in slots behind it, a double error marks the entry bad after the third slot,
+and a single error is corrected after the first slot from the fourth on that writes no overflow entry.
+An overflow write to the entry before then cancels either. An entry that is marked bad when its decode
+ends is marked again and never corrected. The decode then reports to the scrubber, which sends no scrub
+read until the report of the one before. A run is finite and starts over once everything has drained,
+so a state that can never drain is reported as a deadlock. A scrub read while a decode runs, a mask pop
+from an empty or uncommitted mask FIFO and a report without a scrub read are errors.
+
+The model checks that:
+
+* each lane applies exactly the committed overflow writes, in order, each to its own entry with its own
+  mask, and both lanes hold the same entries when a run ends,
+* every committed overflow write has been applied in both lanes when a run ends,
+* each mask FIFO holds the masks of the overflow writes in its lane's token FIFO and root slot, in order,
+  and exactly the committed ones are visible,
+* no token FIFO or mask FIFO overflows,
+* a correction never lands on an entry that a token wrote after the scrub read, so an entry with no
+  flipped bits holds the data of the last write to it,
+* no mark lands on data written after the scrub read that found the error, and a marked entry always
+  holds two or more flipped bits,
+* a correction never lands on a marked entry, where it would miscorrect a third flip,
+* no state deadlocks.
+
+It leaves out keys and their results (the full check and the compare), read tokens and the read-back
+capture, fences, flushes and completions, tree rows and their scrub write slots, the token credits and
+the one-in-N share, maintenance priority, the scrubber's walk and hints (any entry with an error may be
+read), error injection by writes, the SECDED code beyond a count of flipped bits, three flips in an
+unmarked entry, the error log and ``ECC_CORRECTED``, and reset. A run holds three commands, so two
+batches never meet in one run. Runs of four commands also pass (34,852,548 states in 247 s), but they
+come too close to five minutes to be part of ``make model``.
 
 Statistics model
 ~~~~~~~~~~~~~~~~
@@ -1894,6 +1949,17 @@ specification and is stated in full in the section named.
    * - a correction is cancelled by a write to its row index from the scrub read's admission to the
        scrub write's admission
      - Ordering, Scrub write against a token
+   * - an overflow write waits until both token FIFOs and both mask FIFOs have room
+     - Ordering, One token stream in two lanes
+   * - the mask FIFOs are committed and rolled back with the token FIFOs and hold a largest batch
+     - Microarchitecture, Command processor
+   * - an overflow entry's correction lands after the first slot from the fourth on that writes no
+       overflow entry, its mark after the third slot, and a write to the entry before then cancels either
+     - Scrubbing and the error log
+   * - a lane decodes one overflow scrub read at a time and reports it before the next is sent
+     - Scrubbing and the error log
+   * - an entry marked bad is never corrected, and only a write clears its mark
+     - Scrubbing and the error log
    * - a scrub read behind a write to its row finds nothing, and each lane has one scrub outstanding
      - Ordering, Scrub write against a token
    * - forwarding covers every counter write in flight, for clears as for hits
@@ -1958,6 +2024,40 @@ planned.
      - first token of a batch committed on its own
      - a lane admits the first token while the second is uncommitted
      - ``BatchAbortTest``
+   * - o1
+     - no cancel of an overflow correction
+     - upset in entry E, scrub read of E, overflow write to E in the next slot, and the correction
+       writes the old data over the write
+     - ``OverflowScrubRaceTest``, unit ``writes_cancel_correction``
+   * - o2
+     - overflow correction cancelled only in the three decode slots
+     - the same with the write to E in the fourth slot, which delays the correction by one slot
+       instead of cancelling it
+     - unit ``writes_cancel_correction``
+   * - o3
+     - bad mark not cancelled
+     - double error in E, scrub read of E, overflow write to E in the next slot, and the mark lands on
+       the new data
+     - unit ``writes_cancel_correction``
+   * - o4
+     - mask side FIFO of 1, shallower than the largest batch
+     - deadlock, because the first overflow write of a batch fills the mask FIFO and the second never
+       fits
+     - ``OverflowLargestBatchTest``
+   * - o5
+     - mask side FIFO not rolled back
+     - a batch of an overflow write and a tree write is rolled back, and the overflow write's mask stays
+       in both mask FIFOs, ahead of the mask of the next overflow write
+     - ``OverflowRollbackTest``
+   * - o6
+     - overflow write pushed on token FIFO room alone
+     - three single overflow writes before either lane admits a token overflow the mask FIFOs
+     - ``OverflowWriteRateTest``
+   * - o7
+     - marked entry corrected
+     - double error in E marked by a scrub, a third upset in E, and the next scrub of E corrects it as a
+       single error and writes wrong data
+     - unit ``marked_entry_never_corrected``
    * - n1
      - no forwarding
      - hits on one flow in read phases 0, 2 and 4 lose an increment

@@ -1,7 +1,7 @@
 BUILD ?= ../../build/murphi
 RUMUR ?= rumur
 MODEL_CFLAGS ?= -std=c11 -O2 -mcx16
-MODELS := token_protocol stats_rmw
+MODELS := token_protocol stats_rmw ovf_protocol
 
 .PHONY: all tools $(MODELS)
 
