@@ -317,10 +317,11 @@ the head. An entry whose four deltas are all zero leaves without a record.
 
 An entry that needs a record takes the next export ring index as it leaves, and only while the ring has
 room for it beside every record already issued. It then passes a sum tree (``ery_export_sum``) of three
-levels that adds the four deltas in seven cycles. Each level adds the packets and the low halves of the
-bytes in one cycle and the high halves with the carry in the next, so no adder is wider than 35 bits.
-The last stage saturates the sums and forms the record, which waits in an eight-entry queue for the
-write channel. A credit count keeps the queue from overflowing, so the tree never stalls.
+levels that adds the four deltas in seven cycles. Each level adds the packets and bytes in 16-bit chunks,
+each with and without a carry in, in one cycle, and the carries pick the chunks in the next, so no adder
+is wider than 17 bits. The last stage saturates the sums and forms the record, which waits in an
+eight-entry queue for the write channel. A credit count keeps the queue from overflowing, so the tree
+never stalls.
 
 A flush opens in the cycle it reaches either lane's statistics unit. The unit takes over the gathering
 entry of the flow, if there is one, together with the answers still due to it, and the sweep withdraws a

@@ -18,19 +18,25 @@ module ery_export_sum #(
   localparam int unsigned NODES = 2 * TERMS - 1;
   localparam int unsigned PACKETS_W = ery_pkg::EXPORT_PACKETS_W;
   localparam int unsigned BYTES_W = ery_pkg::EXPORT_BYTES_W;
-  localparam int unsigned HIGH_W = BYTES_W - 32;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned PACKET_CHUNKS = (PACKETS_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned BYTE_CHUNKS = (BYTES_W + CHUNK_W - 1) / CHUNK_W;
 
   if (TERMS < 2 || (TERMS & (TERMS - 1)) != 0) begin : g_bad_config
     $error("ery_export_sum: %0d terms, a power of two of at least 2 is needed", TERMS);
   end
 
+  typedef logic [PACKET_CHUNKS-1:0][CHUNK_W:0] packet_chunks_t;
+  typedef logic [BYTE_CHUNKS-1:0][CHUNK_W:0] byte_chunks_t;
+
   typedef struct packed {
-    logic                   has;
-    logic [31:0]            stamp;
-    logic                   error;
-    logic [PACKETS_W-1:0]   packets;
-    logic [32:0]            low;
-    logic [1:0][HIGH_W-1:0] high;
+    logic           has;
+    logic [31:0]    stamp;
+    logic           error;
+    packet_chunks_t packets;
+    packet_chunks_t packets_inc;
+    byte_chunks_t   bytes;
+    byte_chunks_t   bytes_inc;
   } half_t;
 
   // the later of two last-hit times is taken on their difference, so that a wrapped timestamp
@@ -38,6 +44,10 @@ module ery_export_sum #(
   function automatic half_t sum_low(term_t first, term_t second);
     half_t half;
     logic [31:0] difference;
+    logic [PACKET_CHUNKS*CHUNK_W-1:0] packets_a;
+    logic [PACKET_CHUNKS*CHUNK_W-1:0] packets_b;
+    logic [BYTE_CHUNKS*CHUNK_W-1:0] bytes_a;
+    logic [BYTE_CHUNKS*CHUNK_W-1:0] bytes_b;
     difference = second.stamp - first.stamp;
     half.has   = first.has || second.has;
     if (!second.has || (first.has && $signed(difference) <= 0)) begin
@@ -46,19 +56,49 @@ module ery_export_sum #(
       half.stamp = second.stamp;
     end
     half.error = first.error || second.error;
-    half.packets = first.packets + second.packets;
-    half.low = {1'b0, first.bytes[31:0]} + {1'b0, second.bytes[31:0]};
-    half.high = {first.bytes[BYTES_W-1:32], second.bytes[BYTES_W-1:32]};
+    packets_a = (PACKET_CHUNKS * CHUNK_W)'(first.packets);
+    packets_b = (PACKET_CHUNKS * CHUNK_W)'(second.packets);
+    bytes_a = (BYTE_CHUNKS * CHUNK_W)'(first.bytes);
+    bytes_b = (BYTE_CHUNKS * CHUNK_W)'(second.bytes);
+    for (int c = 0; c < PACKET_CHUNKS; c++) begin
+      half.packets[c] = {1'b0, packets_a[c*CHUNK_W+:CHUNK_W]} + {1'b0, packets_b[c*CHUNK_W+:CHUNK_W]};
+      half.packets_inc[c] = {1'b0, packets_a[c*CHUNK_W+:CHUNK_W]}
+          + {1'b0, packets_b[c*CHUNK_W+:CHUNK_W]} + 1'b1;
+    end
+    for (int c = 0; c < BYTE_CHUNKS; c++) begin
+      half.bytes[c] = {1'b0, bytes_a[c*CHUNK_W+:CHUNK_W]} + {1'b0, bytes_b[c*CHUNK_W+:CHUNK_W]};
+      half.bytes_inc[c] = {1'b0, bytes_a[c*CHUNK_W+:CHUNK_W]}
+          + {1'b0, bytes_b[c*CHUNK_W+:CHUNK_W]} + 1'b1;
+    end
     return half;
   endfunction
 
+  // the carries pick each chunk's sum with or without a carry in, a chain of multiplexers
   function automatic term_t sum_high(half_t half);
     term_t term;
+    logic [CHUNK_W:0] chunk;
+    logic carry;
     term.has = half.has;
     term.stamp = half.stamp;
     term.error = half.error;
-    term.packets = half.packets;
-    term.bytes = {half.high[0] + half.high[1] + HIGH_W'(half.low[32]), half.low[31:0]};
+    term.packets = '0;
+    term.bytes = '0;
+    carry = 1'b0;
+    for (int c = 0; c < PACKET_CHUNKS; c++) begin
+      chunk = carry ? half.packets_inc[c] : half.packets[c];
+      for (int b = 0; b < CHUNK_W; b++) begin
+        if (c * CHUNK_W + b < PACKETS_W) term.packets[c*CHUNK_W+b] = chunk[b];
+      end
+      carry = chunk[CHUNK_W];
+    end
+    carry = 1'b0;
+    for (int c = 0; c < BYTE_CHUNKS; c++) begin
+      chunk = carry ? half.bytes_inc[c] : half.bytes[c];
+      for (int b = 0; b < CHUNK_W; b++) begin
+        if (c * CHUNK_W + b < BYTES_W) term.bytes[c*CHUNK_W+b] = chunk[b];
+      end
+      carry = chunk[CHUNK_W];
+    end
     return term;
   endfunction
 
@@ -68,9 +108,9 @@ module ery_export_sum #(
   side_t side_q[LATENCY];
 
   // tree
-  // node n above the terms adds nodes 2(n - TERMS) and 2(n - TERMS) + 1. each level adds the low
-  // byte halves and the packets in one cycle and the high byte halves with the carry in the next,
-  // so no adder is wider than 35 bits.
+  // node n above the terms adds nodes 2(n - TERMS) and 2(n - TERMS) + 1. each level adds 16-bit
+  // chunks with and without a carry in during one cycle and resolves the carries in the next, so no
+  // adder is wider than 17 bits.
   always_ff @(posedge clk) begin
     for (int unsigned term = 0; term < TERMS; term++) begin
       node_q[term] <= terms_i[term];

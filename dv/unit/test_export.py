@@ -519,3 +519,30 @@ async def flush_opens_beside_sweep_actions(dut):
             raise CheckError(f"flush of flow {flow} opened {delay} cycles after its read never completed")
     await tb.drain()
     tb.check_totals()
+
+
+@cocotb.test()
+async def large_counts_carry_between_chunks(dut):
+    """Bank rows with packet and byte counts past 16 and 32 bits, so that every level of the sum carries
+    between its 16-bit chunks, and a flow whose packet sum reaches the largest value without passing it."""
+    tb = await bench(dut, 19)
+    tb.hit_rate = 0.0
+    rows = [
+        ((0xFFFF, 0x1, 0xFFFF, 0x1), (0xFFFF_FFFF_FFFF, 0x1, 0xFFFF, 0x1_0000_0000_0000)),
+        ((0x7FFF_FFFF, 0x1, 0x7FFF_FFFE, 0x0), (0xFFFF, 0xFFFF, 0xFFFF_FFFF, 0xFFFF_FFFF)),
+        ((0x1_FFFF, 0xFFFF, 0x8001, 0x7FFF), (0x7FFF_FFFF_FFFF_FFFF, 0x7FFF_FFFF_FFFF_FFFF, 0x1, 0x0)),
+        ((0xFFFF_FFFE, 0x1, 0x0, 0x0), (0x1_0000, 0xFFFF_0000, 0x1_FFFF_0000, 0xFFFF_FFFF_0000)),
+    ]
+    flows = [3, 77, tb.flows // 2 + 1, tb.flows - 2]
+    for flow, (packets, octets) in zip(flows, rows):
+        for index in range(4):
+            lane, bank = divmod(index, 2)
+            tb.banks[lane][bank].rows[flow] = [packets[index], octets[index], 100 + index, False]
+        tb.hits[flow][0] += sum(packets)
+        tb.hits[flow][1] += sum(octets)
+    await tb.run(3 * tb.flows)
+    await tb.drain()
+    tb.check_totals()
+    for flow in flows:
+        if tb.exported[flow] != tb.hits[flow]:
+            raise CheckError(f"flow {flow}: exported {tb.exported[flow]}, the rows held {tb.hits[flow]}")
