@@ -118,7 +118,7 @@ def check_validator():
 
     first, second = ovf_write(3, OverflowEntry(1, 7, 1, 1))
     mask = Command(Opcode.OVF_MASK)
-    expect_equal(check_command(mask, REDUCED, follows_ovf_wr=True), S.NOT_SUPPORTED, "mask after overflow write")
+    expect_equal(check_command(mask, REDUCED, follows_ovf_wr=True), S.BAD_OPCODE, "mask checked alone")
     expect_equal(check_command(first, REDUCED, False, BUILD_COMPLETE, second), S.OK, "overflow write, later build")
     expect_equal(check_command(first, REDUCED, False, BUILD_COMPLETE, nop()), S.BAD_OPCODE, "overflow without mask")
     expect_equal(check_command(mask, REDUCED, False, BUILD_COMPLETE, follows_ovf_wr=True), S.BAD_OPCODE,
@@ -145,12 +145,12 @@ def check_stream():
                  [(1, 0, 0), (2, 0, 1), (3, S.BAD_TREE, 1), (4, S.BAD_OPCODE, 0x20)], "completions")
     expect_equal(model.token_count, 1, "tokens from accepted writes only")
     first, second = ovf_write(0, OverflowEntry(1, 7, 0, 0), cmd_id=5)
-    expect_equal([c.status for c in model.submit_all([first, second])], [S.NOT_SUPPORTED] * 2,
-                 "overflow entries complete alone")
+    expect_equal([(c.cmd_id, c.status, c.opcode) for c in model.submit_all([first, second])], [(5, S.OK, 3)],
+                 "one completion for an overflow pair")
     for index in range(300):
         model.submit(nop(index))
     phases = [c.phase for c in model.completions]
-    expect_equal((phases[255], phases[256], len(phases)), (1, 0, 306), "phase toggles after 256 completions")
+    expect_equal((phases[255], phases[256], len(phases)), (1, 0, 305), "phase toggles after 256 completions")
 
     later = Model(REDUCED, build=BUILD_COMPLETE)
     batch = [slot_write(0, 0, slot, SlotData(0), cmd_id=slot, chain=1) for slot in range(3)]
