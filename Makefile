@@ -70,7 +70,7 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 .PHONY: $(LINT_RUNS)
 
 # mutants of every unit whose tests pass; each row runs on a copy of the repository
-MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top
+MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
