@@ -265,8 +265,9 @@ read-back.
      - Row 13 forbade reads in a batch while the interface let a READ end one, which gives two statuses
        for 64 chained writes and a READ.
      - low
-     - A READ may end a batch as its last token and never carries the chain flag.
-     - planned, with read-back
+     - A READ is never part of a batch. A READ with the chain flag set, or one that follows a command
+       with the flag set, fails with BAD_BATCH and aborts the open batch.
+     - ``ReadBatchTest``, unit ``batches_commit_and_roll_back`` (``cmd_parse``)
    * - 27
      - The requirement that output backpressure stalls the whole lane is met for keys only, because
        tokens and maintenance slots keep moving, and no document said so.
@@ -274,11 +275,11 @@ read-back.
      - The architecture states the reading and its reason.
      - ``LaneDriftTest``, ``StampWrapTest``
 
-Overflow table
---------------
+Fourth review
+-------------
 
-The overflow table was reviewed again once it was built, and the rows below are what that review
-found.
+The plan as changed by the overflow table, read-back and the complete register block was reviewed again
+in the same way. Rows 28 and 29 changed the design, and the rest changed the specification.
 
 .. list-table::
    :header-rows: 1
@@ -305,3 +306,46 @@ found.
        write clears the mark.
      - unit ``marked_entry_never_corrected`` (``overflow``), which plants the third upset through the
        testbench, because no command can plant an error in an entry without writing it
+   * - 30
+     - ``SCRUB_PERIOD`` resets to zero, which stops the walk. Two upsets in a rule slot of the spare tree,
+       which no key reads, are never found, and the rebuild that makes the tree live returns errors for
+       every key that reaches the slot.
+     - medium
+     - No change to the design, because a walk from reset would move the slot timing that software sets
+       up. The specification states that the walk runs only once software writes ``SCRUB_PERIOD``, and
+       the README lists it.
+     - none, stated limit
+   * - 31
+     - The push condition and the lane drift were stated against token FIFO space only. With one lane
+       taking a key every cycle, about 22 single overflow writes fill its 16-entry mask FIFO while its
+       token FIFO still has room, and a further push would pair entries with other entries' masks.
+     - medium
+     - An overflow write is pushed only when both mask FIFOs have room, so overflow writes drift between
+       the lanes by at most the mask FIFO depth. The specification states both.
+     - ``OverflowBackToBackTest``, unit ``commits_and_rollbacks`` (``ovf_mask_fifo``), ``ovf_protocol.m``
+   * - 32
+     - A failed OVF_MASK fetch was given two outcomes, BUS_ERROR with command id 0 and the entry taken as
+       chained, or the OVF_WR's id and opcode with its own chain flag.
+     - low
+     - The first holds and is stated once. The pair completes with BUS_ERROR, command id 0 and opcode 0,
+       and is taken as chained.
+     - ``OverflowRollbackTest``, unit ``entry_order_and_bus_errors`` (``cmd_parse``)
+   * - 33
+     - A waiting sweep read and a counter read could both claim one read phase of a single-port counter
+       bank.
+     - low
+     - A bank takes one operation per read phase, in a stated order in which a sweep read comes last and
+       never enters while a flush or counter read waits for the bank.
+     - unit ``read_waits_for_other_bank``, ``reads_around_flush`` (``stats``), ``ReadCounterTest``
+   * - 34
+     - A write to ``TOKEN_SHARE`` or ``MAINT_SHARE`` while keys run had no stated effect on the tick grid,
+       so a testbench could not place the following ticks.
+     - low
+     - A new N takes effect at the next tick and a new M at once, as the specification now states.
+     - ``TokenShareTest``, ``MaintShareTest``
+   * - 35
+     - The overflow table's read-then-write-later paths, the mask FIFO beside the token FIFOs and the
+       in-place correction, were outside the protocol models.
+     - low
+     - A third Murphi model covers them (``dv/murphi/ovf_protocol.m``).
+     - ``make model``, which runs outside CI

@@ -454,7 +454,8 @@ statistics request whose bank parity matches, or an overdue scrub, takes the tic
 the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
 batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
 its credit to the tokens. A write to ``MAINT_SHARE`` takes effect at once, so the next opportunity is
-the first tick at which the ticks since the last opportunity reach the new M. A scrub read is overdue once it has waited ``SCRUB_PERIOD`` cycles for a free
+the first tick at which the ticks since the last opportunity reach the new M. A scrub read is overdue
+once it has waited ``SCRUB_PERIOD`` cycles for a free
 slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys
 are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B + 1 slots in any window
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
@@ -1248,7 +1249,8 @@ root at index 0 and the overflow entry of that number) in a free or reserved slo
 from 0 to the last row of the largest table (1,279 at full size, 31 at reduced size) and starts again.
 A walk read is sent at least ``SCRUB_PERIOD`` cycles after the previous walk read, and only once the
 previous scrub has finished and every event of its read has reached the error log. A value of zero stops
-the walk after the scrub in progress.
+the walk after the scrub in progress. ``SCRUB_PERIOD`` is zero after reset, so rows that no key reads are
+scrubbed only once software has written a nonzero period.
 
 A lookup that meets a correctable row also hands the row index of its event to its lane's scrubber,
 which scrubs that index next, ahead of the walk, whatever ``SCRUB_PERIOD`` holds. The request is overdue
