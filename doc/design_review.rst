@@ -25,8 +25,7 @@ First review
      - high
      - Every table, the overflow table included, has one copy per lane, read and written in the lane's
        first stage. One token writes a whole entry and takes its mask half from a per-lane side FIFO.
-     - planned: overflow writes back to back and two in one batch, one lane stalled at the output and
-       the other saturated
+     - ``OverflowBackToBackTest``, ``OverflowNeighbourKeysTest``
    * - 2
      - A batch limited in commands can hold one token more than the token FIFO or the credit cap. Its
        entries stay uncommitted, the lanes never see them, and fences and completions hang.
@@ -89,7 +88,7 @@ First review
      - medium
      - The fetch engine sustains twice the write target at 256-cycle host read latency and the
        completion buffer has at least 64 entries.
-     - ``WriteRateTest``, ``BurstyWriteRateTest``, and planned with overflow writes only
+     - ``WriteRateTest``, ``BurstyWriteRateTest``, ``OverflowWriteRateTest``
 
 Second review
 -------------
@@ -125,9 +124,9 @@ Second review
        command, the batch can never commit, and the command path hangs.
      - high
      - The mask side FIFO holds at least a largest batch, is committed and rolled back with the token
-       FIFO, and the configuration check enforces the depth. A read may only end a batch, where its
-       token is pushed with the commit, so its return-buffer entry never waits on an uncommitted batch.
-     - planned: a batch of the largest size made only of overflow writes
+       FIFO, and the configuration check enforces the depth. A read is never part of a batch, so its
+       read-back entry never waits on an uncommitted batch.
+     - ``OverflowLargestBatchTest``, unit ``largest_batch_uncommitted`` (``ovf_mask_fifo``)
    * - 14
      - Overflow entries carry no check bits. One upset in an entry's flow index sends every matching key
        to a wrong flow with a clean hit.
