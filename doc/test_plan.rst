@@ -5,11 +5,12 @@ The block is verified in simulation at two levels with cocotb and pyuvm. The top
 ``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
 register master, and a host memory that holds the rings, answers the command fetches after a set latency
 and checks every AXI4 burst. The host driver writes commands while the ring has room, reads ``CMD_HEAD``
-when the ring is full and reuses only the entries it has passed. Unit testbenches drive the command
-parser, the leaf stage and the RAM wrappers directly. Expected values come from the transaction-level
-reference model in ``dv/model``, which is written from the interface specification. The tree builder in
-``dv/builder`` turns rule sets into command streams, and ``dv/gen`` generates ACL-, firewall- and
-IP-chain-like rule sets and keys inside, beside and outside their rules.
+when the ring is full and reuses only the entries it has passed. Unit testbenches drive single units
+directly, among them the command parser, the leaf stage, the overflow table and the RAM wrappers.
+Expected values come from the transaction-level reference model in ``dv/model``, which is written from
+the interface specification. The tree builder in ``dv/builder`` turns rule sets into command streams,
+and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule sets and keys inside, beside and outside
+their rules.
 
 Every top-level test checks each result of both lanes as it arrives. Results must come in key order
 with the key's tag, with exactly LAT cycles of latency when no output stall fell in the key's flight and
@@ -35,11 +36,13 @@ Suites
 given).
 
 The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
-``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT`` and ``stats_top_RANDOM_INIT`` to
-``ery_pce_top``, and the simulator gives every register of the top a random
-value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by reset
-shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first clock edge,
-so the asynchronous reset acts on that random state. The unit suites do not set a random initial state.
+``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT``, ``stats_top_RANDOM_INIT``,
+``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT`` and
+``readback_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by
+reset shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first
+clock edge, so the asynchronous reset acts on that random state. The unit suites do not set a random
+initial state.
 
 .. list-table::
    :header-rows: 1
@@ -68,6 +71,22 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_stats_top.py``
+   * - ``regs``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_regs.py``
+   * - ``regs_full``
+     - ``ery_pce_top``
+     - full
+     - ``dv/tests/test_regs_full.py``
+   * - ``overflow_top``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_overflow.py``
+   * - ``readback``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_read.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -120,6 +139,18 @@ so the asynchronous reset acts on that random state. The unit suites do not set 
      - ``ery_read_back_tb``
      - reduced
      - ``dv/unit/test_read_back.py``
+   * - ``overflow``
+     - ``ery_overflow_tb``
+     - reduced
+     - ``dv/unit/test_overflow.py``
+   * - ``overflow_full``
+     - ``ery_overflow_tb``
+     - full
+     - ``dv/unit/test_overflow.py``
+   * - ``ovf_mask_fifo``
+     - ``ery_ovf_mask_fifo_tb``
+     - reduced
+     - ``dv/unit/test_ovf_mask_fifo.py``
 
 Existing tests
 --------------
@@ -137,19 +168,17 @@ completion, which may be written a few cycles after the flush is done.
 The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
 phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
 checks every record's address, phase, format and sums, and that each hit ends in exactly one record or
-flush completion or is still in a bank. Its tests cover random traffic, a full ring, flushes timed
-against the sweep's read of their flow, a flush of a record held on a full ring, saturated lanes that
-progress only through gaps, and the pass time with free banks (at most 2.5 cycles a flow). The unit
-testbench of the write arbiter offers bursts of one to four beats from three clients with random ready
-and checks that every burst leaves whole, the data follows the addresses, responses return by ID, and
-clients that always wait take turns.
+flush completion or is still in a bank. The unit testbench of the write arbiter plays three write
+clients, each with its own queue of bursts, and a write slave.
 
 The unit testbench of the parser plays the token FIFO, the completion writer and the fence release. The
 unit testbench of the command fetch gives it a completion credit far above its buffer, so the buffer
 alone must bound its reads, and the one of the completion writer pushes records past the credit, so the
-writer alone must keep a full ring unwritten. The
-unit testbench of the leaf stage drives one slot per cycle and checks each key's tree result four cycles
-later.
+writer alone must keep a full ring unwritten. The unit testbench of the leaf stage drives one slot per
+cycle and checks each key's tree result four cycles later. The unit testbench of the overflow table
+plays the lane's slot chain and mask FIFO and checks every key result, read capture and scrub report
+against a table model in Python that applies the slots in order. The one of the mask FIFO drives pushes,
+commits, rollbacks and pops at random rates against a list of committed masks.
 
 .. list-table::
    :header-rows: 1
@@ -208,14 +237,17 @@ later.
        between, keys in every cycle of both lanes
      - validator of the model
    * - ``top``
-     - ``NotSupportedTest``
-     - NOT_SUPPORTED for READ, ahead of RESERVED
-     - node, leaf and lane 1 reads, a read with a reserved bit
+     - ``ReadValidationTest``
+     - status of every READ level in both lanes, accepted and rejected (RESERVED, BAD_TREE, BAD_LEVEL,
+       BAD_ROW, BAD_FLOW and BAD_BATCH), the data of each accepted read at its token, no write for a
+       rejected one, CMD_COUNT and CMD_ERRORS
+     - 25 reads among NOPs, keys in every cycle of both lanes, lane 1 stalled for 150 cycles
      - validator of the model
    * - ``top``
-     - ``NotSupportedOverflowTest``
-     - two NOT_SUPPORTED completions for the two entries of an overflow write
-     - NOP, OVF_WR, OVF_MASK, NOP
+     - ``OverflowPairTest``
+     - one completion in ring order and one token for the two entries of an overflow write, and hits of
+       the entry in both lanes from the stamp after it
+     - NOP, OVF_WR, OVF_MASK, NOP, then a key of the entry in each lane
      - model
    * - ``top``
      - ``ErrorResultsTest``
@@ -328,6 +360,91 @@ later.
      - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
+   * - ``regs``
+     - ``HeaderTest``
+     - every offset, access code, reset value at both sizes, field position, width and range of
+       ``include/ery_pce_regs.h``, the header built by the C compiler with every macro it prints, and the
+       block's reset values, access types, strobes, address bits [1:0] and unmapped offsets
+     - the header parsed and compiled, writes of patterns, range end points and doorbells to every
+       register and of all ones to every unmapped offset
+     - register table of the model
+   * - ``regs``
+     - ``SameCycleAccessTest``
+     - a read accepted in the cycle of a write to the same register returning the old value
+     - a read and a write presented together on six registers of each writable kind
+     - specification
+   * - ``regs``
+     - ``RegisterHandshakeTest``
+     - address and data taken in one cycle when presented apart, responses held by ``bready`` and
+       ``rready``, reads and writes overlapping on the two channels
+     - address or data delayed by 0 to 5 cycles, ready held low for 0 to 9 cycles, reads beside runs of
+       writes
+     - specification
+   * - ``regs``
+     - ``InterruptTest``
+     - each IRQ_STATUS bit set by its own event and cleared only by a one with the strobe of byte 0,
+       ``irq`` in the cycle after each write and following IRQ_ENABLE, clears placed from 3 cycles
+       before to 5 cycles after completion and export write responses
+     - events of every bit, write responses 48 cycles after their data
+     - Interrupts section of the specification
+   * - ``regs``
+     - ``CounterTest``
+     - lane, command and ECC counters, and LANE_KEYS between the results given and the keys taken while
+       keys run
+     - eight flows with a double error in one slot, rejected commands, keys at 0.6 per cycle with 20 %
+       misses, then a single error scrubbed
+     - model and scoreboards
+   * - ``regs``
+     - ``ElogWindowTest``
+     - the log window in arrival order with location, repeats and prescaled time, pops with any strobes,
+       reads of zero on an empty log, repeats leaving the ECC event bit clear and drops setting it, a
+       pop of a full log making room, entries and drops adding up to ECC_UNCORRECTED
+     - a single and a double error at walk indices 0 and 3, then 20 double errors in two lanes
+     - specification
+   * - ``regs``
+     - ``RingRulesTest``
+     - out-of-range CMD_TAIL and CPL_HEAD doorbells ringing nothing (CPL_HEAD on a full completion
+       ring), ring base and size writes ignored while enabled, while a fence is held and while a sweep
+       pass runs, EXP_SIZE refused below the consumer index
+     - doorbells past each ring's size, base and size writes in each of those states
+     - specification
+   * - ``regs``
+     - ``ExportDoorbellTest``
+     - EXP_TAIL and ignored EXP_HEAD doorbells on a full export ring, exactly the freed records written
+       after a valid one, LIVE_MASK0 and LIVE_MASK1 after tree-map writes
+     - 32 flows hit while the host takes no record
+     - statistics model
+   * - ``regs``
+     - ``TokenShareTest``
+     - tokens and keys per window of each lane against ⌈W/N⌉ + B + 1 and W/N − 2 at N = 16, 10 and 6,
+       and a write of 1 leaving N at 10
+     - keys in every cycle, slot writes of the spare tree kept queued
+     - slot scheduling rules
+   * - ``regs``
+     - ``MaintShareTest``
+     - scrub pass time under saturated keys at M = 8 and 16, within 10 % of indices · N · M cycles
+     - keys in every slot of both lanes, SCRUB_PERIOD 1, one double error at walk index 5,
+       ECC_UNCORRECTED polled
+     - slot scheduling rules
+   * - ``regs``
+     - ``FirstCycleAccessTest``
+     - no handshake before the second clock edge, answers within 16 cycles, the reset value read and the
+       write kept through initialization
+     - a read and a write presented together in the cycle ``rst_n`` rises, in the first cycle after the
+       internal release and held through the reset, after resets of 1, 12 and 6 cycles in mid-traffic,
+       with an access cut by each reset
+     - reset rules
+   * - ``regs``
+     - ``ResetValuesTest``
+     - every register at its reset value during initialization and after it
+     - every register moved away from its reset value (64-bit ring bases, sizes, counters, log and
+       interrupts), then a 12-cycle reset in traffic
+     - register table of the model
+   * - ``regs_full``
+     - ``FullSizeRegisterTest``
+     - reset values at full size during and after initialization, CONFIG0 and CONFIG1 fields
+     - register reads after reset
+     - register table of the model, full configuration
    * - ``update``, ``top_full``
      - ``BatchTooLongTest``
      - OK for a batch of exactly the largest size, for one closed by a NOP and for one-token batches
@@ -415,6 +532,14 @@ later.
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
      - the ten-rule example at full size on both lanes, with 40 flow rewrites while the keys run
      - configuration, model, the specification's limit
+   * - ``top_full``
+     - ``FullSizeReadTest``
+     - reads at the ends of the full-size tables in both lanes (the spare's root, level 11 row 1023,
+       leaf row 1279 slot 7, the counters of flow 65535 and of a hit flow, the tree map and overflow
+       entry 127), before and after writes to those rows
+     - the ten-rule example, writes of the spare's root, the last node and leaf rows and the last
+       overflow entry, keys in lane 0
+     - model
    * - ``protect``
      - ``ScrubSingleErrorTest``
      - error results while a single-bit error sits in a node row and then in a rule-slot row, the right
@@ -575,6 +700,159 @@ later.
        later records exact, the statistics events logged
      - the error planted in both banks of lane 0 through the counter macro models, hits in both lanes
      - statistics model, error log model
+   * - ``overflow_top``
+     - ``OverflowBackToBackTest``
+     - every key of both lanes, no key inside a batch, LANE_TOKENS, lane 0 leading by the mask FIFO depth
+     - overflow writes back to back, two to one entry, two in one batch and one entry twice in one batch,
+       lane 0 stalled at its output and lane 1 offered a key in every cycle
+     - model at each key's stamp
+   * - ``overflow_top``
+     - ``OverflowNeighbourKeysTest``
+     - keys on both sides of every write, each answered at its stamp
+     - 40 single writes to one entry under keys on it in every slot of both lanes
+     - model at each key's stamp
+   * - ``overflow_top``
+     - ``OverflowLargestBatchTest``
+     - largest batches of overflow writes applied whole, lane 1 holding ``tready`` low for exactly the
+       batch length, a batch one token longer (17 writes, or 16 and a FENCE) refused with BATCH_TOO_LONG
+       and no token
+     - batches back to back, one closed by a FENCE, keys in every cycle of both lanes, lane 0 stalled
+     - model and its validator
+   * - ``overflow_top``
+     - ``OverflowMegaflowTest``
+     - answers of a megaflow set split between the trees and the overflow table, the double hit of a
+       move, cause 2 for a second flow index in the table and across it
+     - a vSwitch-like set with a fixed seed and 16 overflow entries, 40 random moves, half of them as one
+       batch of tree and overflow writes, then one holed-mask megaflow moved into a tree and back, two
+       overlapping entries
+     - model, and a directed answer per step for its keys
+   * - ``overflow_top``
+     - ``OverflowWriteRateTest``
+     - at least one overflow write every 5.75 cycles in each lane, measured
+     - overflow writes only from a 256-entry ring behind 256 cycles of host read latency, keys at 297.6
+       Mpps on both lanes
+     - the specification's target, model
+   * - ``overflow_top``
+     - ``OverflowRollbackTest``
+     - no rolled-back mask left in either lane's mask FIFO, so later overflow writes keep their answers
+     - batches of overflow and rule-slot writes failing at a pair (BAD_ROW, BAD_FLOW, RESERVED in the
+       OVF_MASK, an OVF_WR followed by a NOP), at BATCH_TOO_LONG and on a failed fetch of an OVF_MASK
+       entry, each followed by good overflow writes
+     - model at each key's stamp
+   * - ``overflow_top``
+     - ``OverflowResetTest``
+     - no entry or mask surviving a reset, overflow writes and keys from the first cycle after it
+     - reset while masks wait for a lagging lane, then overflow writes with new masks
+     - model
+   * - ``overflow_top``
+     - ``OverflowSingleErrorTest``
+     - cause 3 until the lookup's hint has the entry corrected, ECC counts and the error log, a walk
+       correction of an entry no key met, an overflow entry and a spare leaf row at one index each
+       corrected by one scrub and found once
+     - single errors in a mask, value, flow, valid, check and the parity bit, and in an invalid entry
+     - model at each key's stamp
+   * - ``overflow_top``
+     - ``OverflowCauseOrderTest``
+     - cause 1 on the leaf row, then cause 3 until the entry is corrected, and only then cause 2
+     - a leaf double error that some keys read, a single error in an overflow entry and a second flow
+       index on a tree rule from the overflow table, at once
+     - model
+   * - ``overflow_top``
+     - ``OverflowDoubleErrorTest``
+     - cause 3 from the key behind the write on until the host rewrites the entry, uncorrectable events
+       from scrubs and lookups, no correction, ECC counts and the log, equal injection positions writing
+       clean
+     - double errors planted in valid and invalid entries, then a rewrite
+     - model at each key's stamp
+   * - ``overflow_top``
+     - ``OverflowScrubRaceTest``
+     - no key seeing the corrected old entry after a rewrite, some corrections cancelled
+     - one entry planted with a single error and rewritten with another flow three overflow writes later,
+       over and over, SCRUB_PERIOD 1
+     - model at each key's stamp
+   * - ``readback``
+     - ``ReadEveryTableTest``
+     - the root, every node level, a rule slot, counters, the tree map and an overflow entry read in each
+       lane at the token's position, the slot of each rewrite read right behind it
+     - 12 rounds of 14 reads among flow rewrites, tree-map writes and flushes of a 160-rule firewall set,
+       lane 0 keys in every cycle, lane 1 at 0.7 with output ready 90 %, one 120-cycle stall
+     - model at each read's token
+   * - ``readback``
+     - ``ReadRandomTest``
+     - every read at its token and every status
+     - 140 random steps of reads, writes, batches with reads beside them, failing batches that a READ
+       ends, fences, flushes, MAP_WR, failed data writes and a held completion ring, into buffers above
+       2^63, keys in every cycle of lane 0 and at 0.6 in lane 1, outputs ready 92 %, AWREADY 70 % and
+       only once data waits, WREADY 80 %
+     - model
+   * - ``readback``
+     - ``ReadBesideBatchTest``
+     - reads right before and right after a batch in each lane seeing none and all of it, every table
+       kind next to the batch in turn
+     - 12 batches that rewrite a leaf row, the spare's root and a level-2 node, an overflow entry and the
+       tree map, keys in every cycle of both lanes
+     - model
+   * - ``readback``
+     - ``ReadCounterTest``
+     - counter reads right before and after each FLUSH of the flow, each waiting for gaps in the banks
+     - FLUSHes of one flow with reads around them in both lanes, keys of other flows in every slot of
+       both lanes
+     - model
+   * - ``readback``
+     - ``ReadStallTest``
+     - reads of every kind completing while both outputs stall, counter reads counting the hits held in
+       the result buffers
+     - an 800-cycle stall of both outputs with full result buffers
+     - model
+   * - ``readback``
+     - ``ReadErrorTest``
+     - single and double errors in nodes, slots and roots read back unchanged with their class, one read-
+       back event per row and lane with exact repeats, ECC_UNCORRECTED, clean after a rewrite
+     - injection on rows that no key reads, each read twice in lane 0 and once in lane 1
+     - model
+   * - ``readback``
+     - ``ReadScrubTest``
+     - the planted or the corrected codeword of a node, a rule slot and an overflow entry, never the
+       planted one again in that lane, the scrubber's corrections and ECC_CORRECTED (4) unchanged by the
+       reads
+     - single errors in rows that the scrubber corrects, read while it runs
+     - model, scrub rule
+   * - ``readback``
+     - ``ReadLaneTest``
+     - lane selection of table reads, the corrected codeword from lane 0 and the planted one from lane 1
+     - a single error in a rule slot, keys on it in lane 0 only, SCRUB_PERIOD 0, reads in both lanes
+     - model, scrub rule
+   * - ``readback``
+     - ``ReadCounterErrorTest``
+     - counter banks with a single and a double error read raw with the class of each bank, events with
+       the bank as slot, once per bank and read, lane 1 clean
+     - rows of lane 0 planted through the counter macro models
+     - model
+   * - ``readback``
+     - ``ReadOverflowTest``
+     - overflow entries read around overflow writes, clean and with planted errors, 128 bytes written to
+       a buffer aligned to 64 bytes and not to 128
+     - overflow writes in both lanes, keys stopped for the errors
+     - model
+   * - ``readback``
+     - ``ReadBusErrorTest``
+     - BUS_ERROR with the READ's own command id and opcode after the error response, reads around it OK,
+       CMD_ERRORS, IRQ bit 1
+     - SLVERR on the first or the second 64-byte part of a data write
+     - model
+   * - ``readback``
+     - ``ReadResetTest``
+     - no write of an abandoned read after a reset, STATUS in the first cycle after it, reads of every
+       kind afterwards
+     - reset with 12 reads waiting for 300-cycle write responses, register accesses, a doorbell and keys
+       in the first cycle after it
+     - model
+   * - ``readback``
+     - ``ReadBatchTest``
+     - BAD_BATCH for a chained READ and for a READ after one, two and a largest batch of chained writes,
+       the batch aborted with no token, reads right before and after a good batch OK
+     - bait writes that would turn keys into conflicts if applied, lane 0 stalled for 200 cycles
+     - model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
      - every validation case in the order of the status table, with injection off and on, and overflow
@@ -644,6 +922,34 @@ later.
      - no push, commit or completion in reset, nothing from before the reset afterwards
      - reset in a stream under 50 % backpressure, then a fresh stream
      - model
+   * - ``cmd_parse``
+     - ``overflow_writes``
+     - token data equal to bits [699:336] and the mask push to bits [335:0] of the model's codeword, one
+       record per pair, BAD_ROW, BAD_FLOW, BAD_INJECT, BATCH_ABORTED, BATCH_TOO_LONG and BUS_ERROR seen
+     - 480 random pairs, 40 % chained, injection at 0, 335, 336, 688, 698, 699 and 700, 3 % of entries
+       with a fetch error, mask FIFO space at 30 % and 100 %, then the largest batch of pairs and one
+       pair more
+     - model
+   * - ``cmd_parse``
+     - ``reads``
+     - token and read request of every read level, BAD_TREE, BAD_LEVEL, BAD_ROW, BAD_FLOW, RESERVED,
+       BAD_BATCH for chained reads and reads in an open batch, the read request only with its token and a
+       free read-back entry
+     - 450 random reads, chained reads and writes, read-back ready at 100, 60 and 20 %, then a read
+       behind the largest batch
+     - model
+   * - ``cmd_parse``
+     - ``token_rates``
+     - one token a cycle for writes and reads, one every two cycles for overflow writes
+     - 200 of each with every port ready
+     - 1 and 2 cycles a token
+   * - ``cmd_parse``
+     - ``reset_between_pair_entries``
+     - an OVF_WR waiting for its second entry forgotten by a reset (a lone OVF_MASK in the first cycle
+       after it gives BAD_OPCODE), overflow writes and reads working after resets with pairs, reads and
+       batches in every stage
+     - directed
+     - model
    * - ``cmd_fetch``
      - ``test_fetch_parser_stalls``
      - every command delivered once in ring order with its data and index, no read beyond ``CMD_TAIL``
@@ -671,6 +977,29 @@ later.
      - as above, across the 1 MB line of the address carry
      - a 512-entry ring at 0x2000FF000, 2,000 records, responses 60 cycles after the data,
        ``CPL_HEAD`` held for 300 to 1,200 cycles
+     - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_reads``
+     - a READ completing only after its answer, OK or BUS_ERROR with its own id and opcode, answers in
+       random order, two ``cpl_accepted`` pulses per overflow pair
+     - 1,500 records, 30 % reads answered 1 to 200 cycles later (30 % of them with an error), 30 % pairs
+     - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_read_answered_late``
+     - a read at the head holding every completion behind it
+     - reads answered 500 to 800 cycles later
+     - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_reset_forgets_reads``
+     - an answer taken before a reset not completing the read that takes its entry after it
+     - directed
+     - the test
+   * - ``cmd_cpl``
+     - ``test_cpl_fences_and_flushes``
+     - a FENCE or FLUSH completing only after both lanes' releases and, for a flush, its counts
+       (COUNT_ERROR, packets and bytes in the entry), ``barrier_done`` once per fence or flush
+     - 2,000 records, one fence or flush open at a time, releases and counts 0 to 60 cycles after the
+       record, 10 % reads
      - host memory of the test
    * - ``leaf_stage``
      - ``latency_and_single_hit``
@@ -707,10 +1036,18 @@ later.
      - leaf function of the model
    * - ``leaf_stage``
      - ``scrub_read_check_and_write``
-     - every slot's class in a scrub read, the lowest correctable slot and its codeword carried, rows past
-       the table reported by nobody, scrub writes seen by the keys behind them
-     - 250 rounds of writes with zero to three flipped bits, scrub reads, scrub writes and keys on four rows
+     - every slot's class in a scrub read, the lowest correctable slot and its codeword carried, rows
+       past the table reported by nobody, scrub writes seen by the keys behind them
+     - 250 rounds of writes with zero to three flipped bits, scrub reads, scrub writes and keys on four
+       rows
      - the model's SECDED decoder
+   * - ``leaf_stage``
+     - ``read_tokens_capture_raw_codewords``
+     - reads of this lane, tree and slot returning the raw codeword in force at their slot, errors
+       included, reads of another lane, tree or level neither capturing nor writing
+     - reads of this and of another lane, tree and level, back-to-back reads of different slots, reads
+       beside scrub reads, on rows written with and without errors
+     - the codewords written
    * - ``ram``
      - ``macro_choice_and_tiling``
      - the macro that each RAM wrapper above the flop limit is tiled from, and its tile count
@@ -871,6 +1208,12 @@ later.
      - at least 7W/8 − B − 1 keys in a window that starts with a full token credit
      - tokens held back for 400 cycles, then everything saturated
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``odd_token_share``
+     - ticks alternating parity at an odd N, keys keeping N − 1 slots in N, at least 50 gaps for each
+       bank
+     - keys, tokens, overdue scrubs and gap requests in every cycle at N = 7 and M = 2, over 7,000 cycles
+     - slot scheduling rules of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten
@@ -888,60 +1231,172 @@ later.
      - scrub reads at least SCRUB_PERIOD cycles apart and none after it is cleared
      - SCRUB_PERIOD 57, then 0
      - pacing rule of the specification
+   * - ``overflow``
+     - ``keys_against_random_entries``
+     - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and
+       dense masks, writes back to back between keys, odd parity failing every key
+     - 3,000 random steps of keys (80 % near an entry), writes with flipped bits and read tokens
+     - table model of the test
+   * - ``overflow``
+     - ``scrub_corrects_single_and_marks_double``
+     - a single error corrected in place, a double or wrong-column error marked bad and keys reporting it
+       uncorrectable, clean entries and indices past the table reported clean, a later write clearing the
+       mark
+     - entries written clean and with one, two and three flipped bits, a scrub read of every index and of
+       four past the table with keys between, 200 keys, then rewrites
+     - table model of the test
+   * - ``overflow``
+     - ``writes_cancel_correction``
+     - a correction delayed by writes to other entries and cancelled, or its bad mark, by a write to the
+       scrubbed entry, keys around the landing cycle seeing the entry as the slot order says
+     - 300 scrubs, each followed by up to ten writes, keys and read tokens
+     - table model of the test
+   * - ``overflow``
+     - ``reset_during_scrub``
+     - no report, mark or stale result after a reset, every key answered clean by the table initialized
+       again
+     - 12 resets while a scrub of a single or double error decodes or its correction waits behind
+       overflow writes
+     - table model of the test
+   * - ``overflow``
+     - ``correction_waits_for_free_slot``
+     - a correction landing after the first slot that writes nothing, keys inside the run still seeing
+       the single error
+     - 24 runs of 0 to 23 overflow writes to other entries behind a scrub read
+     - table model of the test
+   * - ``overflow``
+     - ``double_error_fails_keys_at_once``
+     - the key right behind a double-error write failed as uncorrectable, also when the entry no longer
+       matches or newly matches it
+     - 40 double errors written into random entries, no scrub read
+     - table model of the test
+   * - ``overflow``
+     - ``marked_entry_never_corrected``
+     - a marked entry's scrub reporting it uncorrectable, leaving the entry and the mark, and only a
+       write clearing the mark
+     - 40 entries marked for a double error, then a third bit flipped through the back door so that the
+       syndrome names a single bit, the entry checked by a read token
+     - table model of the test
+   * - ``ovf_mask_fifo``
+     - ``commits_and_rollbacks``
+     - only committed masks at the head, in order, ``push_ready`` exact
+     - random batches committed or rolled back while the lane pops at random, down to a full FIFO
+     - list of committed masks in the test
+   * - ``ovf_mask_fifo``
+     - ``largest_batch_uncommitted``
+     - no head for a full FIFO of uncommitted entries, all of them in order after its commit
+     - a whole FIFO of pushes, then a commit
+     - list of committed masks in the test
+   * - ``ovf_mask_fifo``
+     - ``one_pop_per_cycle``
+     - one pop a cycle once the head is filled
+     - entries committed in every cycle
+     - list of committed masks in the test
+   * - ``ovf_mask_fifo``
+     - ``reset_in_traffic``
+     - an empty FIFO after a reset, working at once
+     - reset with entries committed and pending
+     - list of committed masks in the test
+   * - ``export``
+     - ``sweep_exports_every_hit``
+     - every hit exported once
+     - random hits in both lanes and random ring space, then a drain
+     - bank model of the testbench
+   * - ``export``
+     - ``ring_full_holds_records``
+     - the sweep waiting on a full ring and resuming
+     - the host taking no record for a while
+     - bank model of the testbench
+   * - ``export``
+     - ``flush_takes_over_sweep_counts``
+     - flush completions and records adding up to the hits
+     - flushes of hot flows while the sweep runs, the two lanes of a flush arriving apart by various
+       distances
+     - bank model of the testbench
+   * - ``export``
+     - ``flush_meets_sweep``
+     - the same with flushes timed against the sweep's read of their flow
+     - flushes before, during and after the read
+     - bank model of the testbench
+   * - ``export``
+     - ``flush_opens_beside_sweep_actions``
+     - a read taken in the flush's opening cycle treated as an answer due, a record that takes its index
+       in that cycle waited for
+     - the flush of a flow opened at every cycle from the sweep's first read of it to past the record's
+       ring index
+     - bank model of the testbench
+   * - ``export``
+     - ``flush_with_ring_full``
+     - the flush of a record held on a full ring
+     - the ring filled before the flush arrives
+     - bank model of the testbench
+   * - ``export``
+     - ``saturated_lanes_use_gaps``
+     - the sweep advancing only through granted gaps
+     - hits in every read phase of both lanes
+     - bank model of the testbench
+   * - ``export``
+     - ``sweep_pace_on_idle_lanes``
+     - the pass time with free banks, a flow started every other cycle and at most 2.5 cycles a flow
+     - no hits
+     - bank model of the testbench
+   * - ``export``
+     - ``large_counts_carry_between_chunks``
+     - carries between the 16-bit chunks of every level of the sum, a packet sum reaching the largest
+       value without passing it
+     - bank rows with packet and byte counts past 16 and 32 bits
+     - bank model of the testbench
+   * - ``axi_wr_arb``
+     - ``bursts_leave_whole_in_address_order``
+     - every burst leaving whole, the data following the addresses, every response returning to its
+       client by ID
+     - three clients with bursts of one to four beats, random ready
+     - the bursts offered
+   * - ``axi_wr_arb``
+     - ``single_beats_take_turns``
+     - clients that always wait served in turn
+     - single-beat bursts from every client in every cycle
+     - the bursts offered
+   * - ``axi_wr_arb``
+     - ``data_never_waits_for_the_address``
+     - the data offered without waiting for AWREADY
+     - a slave that raises AWREADY only once it has seen WVALID of the burst
+     - the bursts offered
 
 Planned tests
 -------------
 
 Each row of the design review that has no covering test, each counterexample of the protocol models and
-each corner case of the requirements has a planned top-level test. Row 3 of the design review is covered
-by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11 by ``BatchTooLongTest``,
-``LargestBatchesTest`` and ``FenceStallTest``, and row 10, except for overflow writes, by
-``WriteRateTest`` and ``BurstyWriteRateTest``. The corner cases of a move between trees and of a
+each corner case of the requirements has a planned top-level test. Row 1 of the design review is covered
+by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11
+by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
+``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
+14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 24 by
+``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest`` and row
+29 by the unit test ``marked_entry_never_corrected``. The corner cases of a move between trees and of a
 double-bit error on a key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
 leaf split under traffic by ``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``, and a
 fence issued while both lanes are stalled by ``FenceStallTest``. The rules that decide each outcome are
-stated in the interface specification, mostly under Ordering and Completions. A test that waits for
-nothing can be written for this build.
+stated in the interface specification, mostly under Ordering and Completions. Both tests below can be
+written for this build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 19 15 46 20
+   :widths: 22 18 60
 
    * - Test
      - Source
      - Stimulus and check
-     - Waits for
-   * - ``OverflowWriteTest``
-     - review row 1
-     - overflow writes back to back and two in one batch, with lane 0 stalled at the output and lane 1
-       saturated. Every key of both lanes is answered as the model answers at its stamp.
-     - overflow table
-   * - ``CommandRateTest``
-     - review row 10
-     - write rate at 256 cycles of host read latency with overflow writes only, at least one write every
-       5.75 cycles (bursty keys are covered by ``BurstyWriteRateTest``)
-     - overflow table
-   * - ``OverflowBatchTest``
-     - review row 13
-     - a batch of the largest size made only of overflow writes, applied whole in both lanes with no hang
-     - overflow table
-   * - ``OverflowEccTest``
-     - review row 14
-     - single and double errors planted in an overflow entry. Every key returns error with cause 3 while
-       the entry is bad, and the single error is corrected by the scrubber.
-     - overflow table, scrubber
    * - ``FencePairTest``
      - ordering rule for two fences or flushes
      - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
        stalled. Completions come in ring order, each after its own results, and no token of the second
        or of a later write is admitted before the first completes.
-     - flush
    * - ``LeafEccTest``
      - corner case
      - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys
        take in a live tree, and then a single-bit error in the live row, with a key on the row in every
        cycle. The spare error is ignored and the single error is corrected, so every key hits.
-     - nothing
 
 Cover points
 ------------
@@ -960,7 +1415,7 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - 0 miss, 1 hit, 2 error
      - every result
    * - ``top.result.cause``
-     - 0, 1 and 2
+     - 0, 1, 2 and 3
      - every result
    * - ``top.result.latency_checked``
      - true when no output stall fell in the key's flight, false otherwise
@@ -969,7 +1424,7 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - 0x00 to 0x08, and other
      - every completion
    * - ``top.command.status``
-     - 0x00 to 0x05, 0x07 to 0x0E, 0x10 and 0x11
+     - 0x00 to 0x05, 0x07 to 0x0E and 0x11
      - every completion
    * - ``top.output.stall``
      - 1, 7 and 200 cycles, and other
@@ -987,9 +1442,19 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - stalled when an output of either lane was stalled between the fence's submission and its
        completion write, free otherwise
      - every fence completion
+   * - ``read.table``
+     - root, node, leaf, counter, map and overflow
+     - the completion of every read
+   * - ``read.outcome``
+     - ok and bus_error
+     - the completion of every read
+   * - ``read.class``
+     - 0, 1 and 2, from bits [1:0] of the read status word
+     - the completion of every read
 
-The statuses BAD_SLOT, BAD_LANE and COUNT_ERROR and cause 3 cannot occur in this build. They have no
-bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
+The read points are sampled in ``dv/tb/readback.py``, and the ``readback`` suite hits every one of their
+bins. The statuses BAD_SLOT, BAD_LANE, NOT_SUPPORTED and COUNT_ERROR cannot occur in this build. They
+have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
 
 Mutation testing
 ----------------
@@ -1000,15 +1465,18 @@ draw lies in control logic. A row gives its file, line, old text, new text and t
 it, which is a suite or, after a colon, the tests of that suite that run for the row
 (``top:FetchBusErrorTest+RegisterAccessTest``). ``dv/mutants/draw.py`` draws the lines and picks each
 fault from a fixed list of operators, and later draws only add rows. A row whose line is gone leaves the
-table and one row is drawn in its place. ``python3 -m dv.mutants.run`` applies each fault to its own copy
-of the repository and runs that test, and ``make mutants`` runs every row. ``dv/mutants/results.tsv``
-keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving
-fault: proved equivalent, or waived with a reason, at most two.
+table and one row is drawn in its place, as M05, M09, M15, M18 and M49 did. Rows M56 to M70 cover the
+parser, the overflow table, read-back, the mask FIFO and the registers, and name the unit suites of the
+first four and the ``regs`` suite. ``python3 -m dv.mutants.run`` applies each fault to its own copy of
+the repository and runs that test, and ``make mutants`` runs every row. ``dv/mutants/results.tsv`` keeps
+the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
+proved equivalent, or waived with a reason, at most two.
 
 Models and proofs
 -----------------
 
-The Murphi models of the token protocol and the statistics pipeline, and what they leave out, are
-described in the interface specification under Protocol models. ``make model`` runs them. Formal proofs
-of batch atomicity at two trees and depth three and of the counter invariant are planned. Batches are in
-this build, and the counter proof waits for the flow counters.
+The Murphi models of the token protocol, the statistics pipeline and the overflow table
+(``dv/murphi/ovf_protocol.m``), and what they leave out, are described in the interface specification
+under Protocol models. ``make model`` runs them. Formal proofs of batch atomicity at two trees and depth
+three and of the counter invariant are planned. Batches and the flow counters are both in this build, and
+neither proof waits for the design.
