@@ -1453,7 +1453,8 @@ end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` n
      - the completion of every read
 
 The read points are sampled in ``dv/tb/readback.py``, and the ``readback`` suite hits every one of their
-bins. The statuses BAD_SLOT, BAD_LANE, NOT_SUPPORTED and COUNT_ERROR cannot occur in this build. They
+bins. The statuses BAD_SLOT, BAD_LANE and NOT_SUPPORTED cannot occur in the block, and COUNT_ERROR
+needs a counter row error that only the memory models can plant, which no top-level test samples. They
 have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
 
 Mutation testing
