@@ -120,6 +120,8 @@ layout has been run.
 - The full-size synthesis meets 575 MHz by the estimate alone. No layout and no `make pnr` have been
   run.
 - The coverage and formal targets do not exist yet.
+- `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
+  at. The `top` suite and the mutant runs take most of it.
 - `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
   tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
   every row they read and every overflow entry.
