@@ -460,7 +460,17 @@ slot, and a scrub write is overdue at once. Every statistics gap request is serv
 are offered in every cycle, tokens and maintenance together take at most ⌈W/N⌉ + B + 1 slots in any window
 of W cycles, where B is the largest batch, because the credit count can hold B credits saved while no
 token waited. At N = 8 a lane therefore accepts at least 7W/8 − B − 1 keys in any window of W cycles,
-seven keys in eight over a long run. A statistics request is granted within 4·M ticks, because it
+seven keys in eight over a long run.
+
+A key source that must lose no key while updates are saturated holds the keys that admission has not
+yet taken. When the source offers one key per cycle in bursts of at most L cycles, and every burst is
+followed by at least L/(N − 1) cycles without a new key, it must hold ⌈L/N⌉ + B + 1 keys. Within one
+burst admission takes all but ⌈L/N⌉ + B + 1 of the keys by the bound above, and a gap of that length
+lets admission take as many keys as a window that also spans the burst lends to tokens. The line rate
+of 297.6 Mpps is 0.518 keys a cycle at 575 MHz. Bursts of 100 cycles with gaps of 93 cycles offer it,
+and at N = 8 they need 30 keys of room at reduced size (B = 16) and 78 at full size (B = 64).
+
+A statistics request is granted within 4·M ticks, because it
 can see two opportunities of the other parity go by and yield one of its own to an overdue scrub.
 
 Lookup
@@ -1116,8 +1126,8 @@ largest batch, that last command is never fetched and the command path hangs.
 The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
 its completions in the buffer. ``CPL_TAIL`` advances when a completion write receives its response.
 Completion writes are single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both
-halves of ``wdata`` and the strobes set on the half that the address selects. The block does not act on
-the response code of a completion write.
+halves of ``wdata`` and the strobes set on the half that the address selects. A completion write that receives an error
+response is handled as `Write responses`_ describes.
 
 Flow statistics and export
 --------------------------
@@ -1126,6 +1136,15 @@ Every hit result counts one packet and the key's frame length in bytes for its f
 returned it. Misses and errors count nothing. Each lane holds its counters in two single-port banks, even
 and odd, which take alternate slots. Each flow also keeps the time of its last hit, taken from a
 32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
+
+The timestamp and a prescale count are both zero in the first cycle after the internal reset is
+released. In every cycle in which the prescale count is at least ``TS_PRESCALE``, the timestamp
+increments in the next cycle and the count returns to zero, and in every other cycle the count
+increments. The count is compared with the new value of a ``TS_PRESCALE`` write from the cycle after
+the write is accepted. A write neither restarts the count nor drops a tick, so after a write that sets
+a value below the running count the timestamp increments in the second cycle after the write is
+accepted, and after a write that sets a larger value the running period is stretched to the new
+length.
 
 A bank holds one counter row per flow as a SECDED codeword (see `SECDED code`_) with the data bits below.
 A sweep or flush clear returns the row and leaves it zero.
@@ -1204,8 +1223,8 @@ times lie within 2^31 timestamp ticks of one another.
      - zero
 
 A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
-``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response, and IRQ_STATUS bit 3 is set
-then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response,
+whatever its response code (see `Write responses`_), and IRQ_STATUS bit 3 is set then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
 records issued and not yet answered, so a record never overwrites an entry the host has not consumed.
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
@@ -1249,8 +1268,17 @@ root at index 0 and the overflow entry of that number) in a free or reserved slo
 from 0 to the last row of the largest table (1,279 at full size, 31 at reduced size) and starts again.
 A walk read is sent at least ``SCRUB_PERIOD`` cycles after the previous walk read, and only once the
 previous scrub has finished and every event of its read has reached the error log. A value of zero stops
-the walk after the scrub in progress. ``SCRUB_PERIOD`` is zero after reset, so rows that no key reads are
-scrubbed only once software has written a nonzero period.
+the walk after the scrub in progress.
+
+``SCRUB_PERIOD`` is 1,024 after reset, so the walk runs from the end of initialization without any
+setup and rows that no key reads (the spare tree, unused leaf rows and overflow entries) are scrubbed
+too. With no key or token waiting for a slot, a pass over R row indices takes at most
+R · (``SCRUB_PERIOD`` + 2·LAT + 8) cycles from ``STATUS.init_done``, because each walk read waits for
+the period and for the previous scrub, which takes at most 2·LAT + 8 cycles. At the reset value that
+is 1,436,160 cycles (2.5 ms at 575 MHz) at full size (R = 1,280, LAT = 45) and 34,560 cycles (60 µs)
+at reduced size (R = 32, LAT = 24). Under keys and tokens in every slot each walk read also waits for a
+maintenance opportunity (see `Slot scheduling`_). Testbenches that depend on exact slot timing write
+zero to ``SCRUB_PERIOD`` before their first key.
 
 A lookup that meets a correctable row also hands the row index of its event to its lane's scrubber,
 which scrubs that index next, ahead of the walk, whatever ``SCRUB_PERIOD`` holds. The request is overdue
@@ -1497,20 +1525,21 @@ therefore ignored.
      - RO
      - 0
      - [15:0] producer index
-   * - 0x0A0
+      * - 0x0A0
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] completion written, [1] command error, [2] ECC event, [3] export record written
+     - [0] completion written, [1] command error, [2] ECC event, [3] export record written, [4] completion
+       write error, [5] export write error, [6] read-back write error
    * - 0x0A4
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0], bits as in IRQ_STATUS
-   * - 0x0C0
+     - [6:0], bits as in IRQ_STATUS
+      * - 0x0C0
      - SCRUB_PERIOD
      - RW
-     - 0
+     - 0x400
      - [31:0] cycles between walk scrub reads, 0 stops the walk
    * - 0x0C4
      - SWEEP_PERIOD
@@ -1566,7 +1595,32 @@ therefore ignored.
      - ECC_UNCORRECTED
      - RO
      - 0
-     - uncorrectable events, repeats and dropped events included
+          - uncorrectable events, repeats and dropped events included
+   * - 0x150
+     - CPL_WR_ERRORS
+     - RO
+     - 0
+     - completion writes with an error response
+   * - 0x154
+     - EXP_WR_ERRORS
+     - RO
+     - 0
+     - export record writes with an error response
+   * - 0x158
+     - READ_WR_ERRORS
+     - RO
+     - 0
+     - read-back data bursts with an error response
+   * - 0x15C
+     - CPL_WR_ERR_INDEX
+     - RO
+     - 0
+     - [15:0] ring index of the completion write that set IRQ_STATUS bit 4
+   * - 0x160
+     - EXP_WR_ERR_FLOW
+     - RO
+     - 0
+     - [15:0] flow index of the export record write that set IRQ_STATUS bit 5
    * - 0x200
      - ELOG_STATUS
      - RO
@@ -1606,15 +1660,16 @@ commands already fetched are still parsed and completed.
 
 ``STATUS.cmd_idle`` is set when no command is held anywhere in the block, from an outstanding fetch to a
 completion waiting for its write response. Tokens of completed writes may still be in the lanes. The
-lane counters count at the end of each lane, a few cycles before the result reaches the output. Every
-counter is 32 bits and wraps.
+lane counters count at the end of each lane, a few cycles before the result reaches the output.
+``LANE_TOKENS`` counts every token there, fences and flushes included, when the token reaches the end
+of the lane and not when a fence or flush is released, so a fence held at the end of a lane whose output
+is stalled is already counted. Every counter is 32 bits and wraps.
 
 Interrupts
 ~~~~~~~~~~
 
 An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
-0 set. Bits 0, 1 and 3 take their event in the cycle after the handshake of its write response, and bit
-2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle in
+0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle in
 which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
 while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
 register of its own, so it follows a write to either in the cycle after the write is accepted.
@@ -1630,8 +1685,14 @@ register of its own, so it follows a write to either in the cycle after the writ
      - a completion with a status other than OK receives its response
    * - 2
      - the error log adds an entry or drops an event
-   * - 3
+      * - 3
      - an export record write receives its response
+   * - 4
+     - a completion write receives an error response
+   * - 5
+     - an export record write receives an error response
+   * - 6
+     - a read-back data burst receives an error response
 
 Use of the AXI4 master
 ----------------------
@@ -1653,6 +1714,43 @@ The write channel carries one burst at a time. A burst's address and all of its 
 the next burst's address, and completions, read-back data and export records take turns in round-robin
 order when more than one is waiting. The first ``wvalid`` of a burst never waits for ``awready``, so a
 slave may hold ``awready`` low until it sees the burst's data.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+A write response with ``bresp`` bit 1 set (SLVERR or DECERR) is an error response. The block never
+writes a completion, an export record or read-back data again, and it never waits for a good response,
+so an error response costs no progress. The response is taken exactly as a good one would be, and in
+addition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - On an error response
+   * - completion
+     - IRQ_STATUS bit 4 is set, ``CPL_WR_ERRORS`` counts one and, when bit 4 was clear, the entry's ring
+       index is stored in ``CPL_WR_ERR_INDEX``.
+   * - export record
+     - IRQ_STATUS bit 5 is set, ``EXP_WR_ERRORS`` counts one and, when bit 5 was clear, the record's
+       flow index is stored in ``EXP_WR_ERR_FLOW``.
+   * - read-back data burst
+     - IRQ_STATUS bit 6 is set and ``READ_WR_ERRORS`` counts one. The READ completes with BUS_ERROR, as
+       stated above.
+
+Taken as a good response means that ``CPL_TAIL`` and ``EXP_TAIL`` advance past the entry, IRQ_STATUS
+bits 0, 1 and 3 are set, ``CMD_COUNT`` and ``CMD_ERRORS`` count the completion, and a FLUSH
+waiting for the response of an export record stops waiting. The write-error counters count in the cycle
+in which their IRQ_STATUS bit takes the event. The command whose completion failed keeps
+its effect, and the counts of a failed FLUSH completion are lost with it. The counts of a failed export
+record were cleared from the counters when the sweep read them, so they are lost too, and a later
+record or flush of the flow does not carry them.
+
+The host memory at a failed entry keeps its old contents. Because the phase bit of every completion and
+record toggles at each wrap of its ring, that entry normally holds the phase of the previous pass, or
+the host's own initial value, and the host can tell it from a written entry. A capture register keeps
+its value until software clears its IRQ_STATUS bit. An error taken in the cycle in which the clearing
+write is accepted sets the bit again and stores its own index.
 
 Ordering
 --------

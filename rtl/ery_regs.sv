@@ -101,6 +101,7 @@ module ery_regs #(
   localparam logic [4:0] EXP_SIZE_RESET = 5'd7;
   localparam logic [4:0] EXP_SIZE_MIN = 5'd7;
   localparam logic [4:0] RING_SIZE_MAX = 5'd16;
+  localparam logic [DATA_W-1:0] SCRUB_PERIOD_RESET = 32'd1024;
   localparam int unsigned BASE_LO_BITS = 12;
 
   localparam logic [DATA_W-1:0] CONFIG0_VALUE = {
@@ -294,7 +295,7 @@ module ery_regs #(
       exp_head_q <= '0;
       elog_pop_q <= 1'b0;
       irq_enable_q <= '0;
-      scrub_period_q <= '0;
+      scrub_period_q <= SCRUB_PERIOD_RESET;
       sweep_period_q <= '0;
       ts_prescale_q <= '0;
       cmd_doorbell_q <= 1'b0;

@@ -182,7 +182,7 @@ REGISTERS = (
     Register("EXP_TAIL", EXP_TAIL, "RO", _index()),
     Register("IRQ_STATUS", IRQ_STATUS, "W1C", IRQ_FIELDS),
     Register("IRQ_ENABLE", IRQ_ENABLE, "RW", IRQ_FIELDS),
-    Register("SCRUB_PERIOD", SCRUB_PERIOD, "RW", _word("cycles")),
+    Register("SCRUB_PERIOD", SCRUB_PERIOD, "RW", _word("cycles"), 0x400),
     Register("SWEEP_PERIOD", SWEEP_PERIOD, "RW", _word("cycles")),
     Register("TS_PRESCALE", TS_PRESCALE, "RW", _word("cycles")),
     *(Register(f"LANE_{name.upper()}{lane}", LANE_BASE + LANE_STRIDE * lane + 4 * index, "RO", _word("count"))
