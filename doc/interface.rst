@@ -1525,7 +1525,7 @@ therefore ignored.
      - RO
      - 0
      - [15:0] producer index
-      * - 0x0A0
+   * - 0x0A0
      - IRQ_STATUS
      - W1C
      - 0
@@ -1536,7 +1536,7 @@ therefore ignored.
      - RW
      - 0
      - [6:0], bits as in IRQ_STATUS
-      * - 0x0C0
+   * - 0x0C0
      - SCRUB_PERIOD
      - RW
      - 0x400
@@ -1595,7 +1595,7 @@ therefore ignored.
      - ECC_UNCORRECTED
      - RO
      - 0
-          - uncorrectable events, repeats and dropped events included
+     - uncorrectable events, repeats and dropped events included
    * - 0x150
      - CPL_WR_ERRORS
      - RO
@@ -1685,7 +1685,7 @@ register of its own, so it follows a write to either in the cycle after the writ
      - a completion with a status other than OK receives its response
    * - 2
      - the error log adds an entry or drops an event
-      * - 3
+   * - 3
      - an export record write receives its response
    * - 4
      - a completion write receives an error response
