@@ -8,7 +8,7 @@ from dv.model.config import config_of
 from dv.model.formats import Key
 
 from . import coverage_points
-from .axil import RegMaster
+from .axil import RegAccess, RegMaster
 from .bench import Bench, LevelMonitor, ResetHook, ResetLevels, TestbenchError
 from .host_mem import HostMemory
 from .oracle import HostModel
@@ -44,6 +44,10 @@ class CoverageCollector(uvm_subscriber):
 
 
 class EryEnv(uvm_env):
+    # SCRUB_PERIOD is written to zero while the tables initialize, because the walk from reset takes
+    # slots that the tests of exact slot timing count. A test that keeps the reset value sets scrub_walk.
+    scrub_walk = False
+
     def build_phase(self):
         self.dut = cocotb.top
         self.size = top_size(self.dut)
@@ -109,6 +113,8 @@ class EryEnv(uvm_env):
         self.bench.budget = budget
         await self.bench.start()
         await self.bench.reset(reset_cycles)
+        if not self.scrub_walk:
+            await self.regs.write(regmap.SCRUB_PERIOD, 0)
         await self.wait_init()
         latency = await self.regs.read(regmap.LATENCY)
         self.bench.check(latency == self.latency, f"LATENCY reads {latency}, the fixed latency is {self.latency}")
@@ -116,10 +122,15 @@ class EryEnv(uvm_env):
     async def wait_init(self):
         limit = self.cfg.init_rows + INIT_SLACK
         start = self.bench.cycle
+        clear = start
         while True:
-            status = await self.regs.read(regmap.STATUS)
-            if status & regmap.STATUS_INIT_DONE:
+            access = self.regs.post(RegAccess(False, regmap.STATUS))
+            await access.done.wait()
+            if access.data & regmap.STATUS_INIT_DONE:
+                # init_done rose after the last read that found it clear and by this read
+                self.init_window = (clear + 1, access.addr_done)
                 return self.bench.cycle - start
+            clear = access.addr_done
             if self.bench.cycle - start > limit:
                 self.bench.fail(f"STATUS.init_done not set {limit} cycles after reset")
 
@@ -202,6 +213,8 @@ class EryEnv(uvm_env):
 class EryTest(uvm_test):
     budget = 200_000
 
+    scrub_walk = False
+
     def build_phase(self):
         self.env = EryEnv("env", self)
 
@@ -209,6 +222,7 @@ class EryTest(uvm_test):
         self.raise_objection()
         env = self.env
         self.bench = env.bench
+        env.scrub_walk = self.scrub_walk
         await env.start(self.budget)
         await self.scenario(env)
         for board in env.scoreboards:

@@ -12,7 +12,7 @@ from dv.model.elog import (
     Location,
 )
 from dv.model.formats import EMPTY_SLOT
-from dv.model.regs import IRQ_STATUS
+from dv.model.regs import BY_NAME, IRQ_STATUS
 from dv.model.secded import NODE_CODE, RULE_CODE
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_scrub
@@ -452,7 +452,9 @@ class ScrubResetTest(ExtTest):
             await access.done.wait()
         bench.check(reads[0].issued == release, f"first register access issued in cycle {reads[0].issued}")
         values = [access.data for access in reads]
-        bench.check(values == [0, 0, 0, 0], f"SCRUB_PERIOD, ECC counts and ELOG_STATUS read {values} after reset")
+        expected = [BY_NAME["SCRUB_PERIOD"].reset_value(env.cfg), 0, 0, 0]
+        bench.check(values == expected, f"SCRUB_PERIOD, ECC counts and ELOG_STATUS read {values} after reset, "
+                                        f"expected {expected}")
         await env.wait_init()
 
         # tables are clean after reset, so keys miss until the rules are back

@@ -317,6 +317,7 @@ class HeaderTest(RegsTest):
     value, access type, strobes, low address bits and unmapped offsets."""
 
     budget = 40_000
+    scrub_walk = True
 
     async def scenario(self, env):
         bench = env.bench

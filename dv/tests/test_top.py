@@ -38,6 +38,7 @@ class RegisterResetTest(EryTest):
     """Identification, configuration and reset values of the register block."""
 
     budget = 20_000
+    scrub_walk = True
 
     async def scenario(self, env):
         for addr, value in regmap.idle_values(env.cfg).items():
