@@ -86,6 +86,54 @@ class FlowLedger:
     flushes: list = field(default_factory=list)
 
 
+# The timestamp and its prescale count, from the first cycle after the internal reset is released. A
+# TS_PRESCALE write accepted in cycle w is compared with the count from cycle w + 1, and a cycle whose
+# count has reached the period ends with a tick.
+class Timestamp:
+    def __init__(self, start, prescale=0):
+        self.start = start
+        self.prescale = prescale
+        self.writes = []
+
+    def write(self, cycle, value, strb=0xF):
+        old = self.value_at(cycle + 1) if self.writes or self.prescale else 0
+        mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+        value = (old & ~mask | value & mask) & 0xFFFFFFFF
+        self.writes.append((cycle + 1, value))
+        self.writes.sort()
+
+    def value_at(self, cycle):
+        value = self.prescale
+        for begin, written in self.writes:
+            if begin > cycle:
+                break
+            value = written
+        return value
+
+    def state(self, cycle):
+        """(timestamp, prescale count) in the cycle."""
+        if cycle <= self.start:
+            return 0, 0
+        stamp, count, here = 0, 0, self.start
+        edges = [(begin, value) for begin, value in self.writes if self.start < begin < cycle]
+        periods = [(self.start, self.value_at(self.start))] + edges
+        for index, (begin, period) in enumerate(periods):
+            here = max(here, begin)
+            end = periods[index + 1][0] if index + 1 < len(periods) else cycle
+            first = here + max(0, period - count)
+            if first >= end:
+                count += end - here
+            else:
+                ticks = 1 + (end - 1 - first) // (period + 1)
+                stamp += ticks
+                count = end - (first + (ticks - 1) * (period + 1) + 1)
+            here = end
+        return stamp & 0xFFFFFFFF, count
+
+    def at(self, cycle):
+        return self.state(cycle)[0]
+
+
 def flush_positions(tokens):
     """Token index of every FLUSH token, by flow."""
     out = defaultdict(list)

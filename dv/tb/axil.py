@@ -38,6 +38,7 @@ class RegMaster(Agent):
         self.queue = deque()
         self.current = None
         self.log = []
+        self.write_hooks = []
         for p in (self.awaddr, self.awprot, self.awvalid, self.wdata, self.wstrb, self.wvalid,
                   self.araddr, self.arprot, self.arvalid):
             p.set(0)
@@ -136,4 +137,10 @@ class RegMaster(Agent):
         access.done_cycle = self.cycle
         self.log.append(access)
         self.current = None
+        self.notify(access)
         access.done.set()
+
+    def notify(self, access):
+        if access.write and access.resp == 0:
+            for hook in self.write_hooks:
+                hook(access)

@@ -10,7 +10,7 @@ from dv.model import stats as statsmap
 from dv.model.elog import ElogModel, Entry, Location, bad_rows, lookup_location
 from dv.model.formats import keys_to_dims
 from dv.model.model import classify
-from dv.model.stats import StatsModel, flush_positions
+from dv.model.stats import StatsModel, Timestamp, flush_positions
 from dv.model.walk import walk_tree
 
 from .env import EryEnv, EryTest
@@ -179,8 +179,8 @@ class ExtEnv(EryEnv):
         self.elog = ElogModel()
         self.flush_flows = {}
         self.flush_log = []
-        self.prescale = 0
-        self.prescale_cycle = 0
+        self._timestamp = None
+        self.regs.write_hooks.append(self._register_write)
         self.handshakes = [[], []]
         for lane, (monitor, board) in enumerate(zip(self.monitors, self.scoreboards)):
             monitor.on_result = self._result_hook(lane, board)
@@ -210,7 +210,7 @@ class ExtEnv(EryEnv):
 
     def on_block_reset(self):
         super().on_block_reset()
-        self.prescale = 0
+        self._timestamp = None
         self.stats.reset()
         self.elog.reset()
         for board in self.scoreboards:
@@ -265,7 +265,9 @@ class ExtEnv(EryEnv):
             self.host.set_inject(True)
         self.export.log2 = exp_log2
         await self.export.configure()
-        writes = [(elogmap.SCRUB_PERIOD, scrub), (statsmap.SWEEP_PERIOD, sweep), (regmap.IRQ_ENABLE, irq)]
+        writes = [(statsmap.SWEEP_PERIOD, sweep), (regmap.IRQ_ENABLE, irq)]
+        if scrub is not None:
+            writes.insert(0, (elogmap.SCRUB_PERIOD, scrub))
         if maint is not None:
             writes.append((regmap.MAINT_SHARE, maint))
         if token_share is not None:
@@ -273,8 +275,7 @@ class ExtEnv(EryEnv):
         for addr, data in writes:
             await self.regs.write(addr, data)
         if prescale:
-            access = await self.regs.write(statsmap.TS_PRESCALE, prescale)
-            self.prescale, self.prescale_cycle = prescale, access.data_done
+            await self.regs.write(statsmap.TS_PRESCALE, prescale)
         await self.ring.configure()
 
     async def install(self, tree, flows):
@@ -291,12 +292,23 @@ class ExtEnv(EryEnv):
         for source in self.sources:
             source.stop()
 
-    # timestamp at a cycle, which counts every cycle from the release of reset while TS_PRESCALE is 0
+    # the internal reset is released at the second rising edge after rst_n rises
+    @property
+    def timestamp(self):
+        if self._timestamp is None:
+            self._timestamp = Timestamp(self.bench.release_cycle + 2)
+        return self._timestamp
+
+    @property
+    def prescale(self):
+        return self.timestamp.value_at(self.bench.cycle)
+
+    def _register_write(self, access):
+        if access.addr & ~3 == statsmap.TS_PRESCALE:
+            self.timestamp.write(max(access.addr_done, access.data_done), access.data, access.strb)
+
     def stamp_of(self, cycle):
-        start = self.bench.release_cycle + 2
-        if not self.prescale or cycle < self.prescale_cycle:
-            return max(0, cycle - start)
-        return max(0, self.prescale_cycle - start) + (cycle - self.prescale_cycle) // (self.prescale + 1)
+        return self.timestamp.at(cycle)
 
     # statistics
 

@@ -137,6 +137,7 @@ class DualRegMaster(RegMaster):
     def _finish(self, access):
         access.done_cycle = self.cycle
         self.log.append(access)
+        self.notify(access)
         access.done.set()
 
 
@@ -229,6 +230,7 @@ class RegsEnv(ExtEnv):
         super().build_phase()
         single = self.regs
         self.regs = DualRegMaster(self.bench)
+        self.regs.write_hooks = single.write_hooks
         self.bench.agents[self.bench.agents.index(single)] = self.regs
         self.ring.regs = self.regs
         self.export.regs = self.regs
