@@ -35,8 +35,9 @@ class KeyStats:
 
 
 # A key is born with probability `rate` per cycle, in bursts when burst_on and burst_off (mean lengths in
-# cycles) are set, and waits in a buffer of `depth` keys. A key born into a full buffer is dropped and
-# recorded. With `saturate` a key is offered in every cycle and none is dropped.
+# cycles) are set, and waits in a buffer of `depth` keys. With `burst_fixed` every burst and every gap
+# lasts exactly burst_on and burst_off cycles. A key born into a full buffer is dropped and recorded.
+# With `saturate` a key is offered in every cycle and none is dropped.
 class KeySource(Agent):
     def __init__(self, bench, lane, make_key, seed, depth=64, rate=0.0,
                  burst_on=None, burst_off=None, saturate=False, on_accept=None):
@@ -53,6 +54,8 @@ class KeySource(Agent):
         self.rate = rate
         self.burst_on = burst_on
         self.burst_off = burst_off
+        self.burst_fixed = False
+        self.burst_cycle = 0
         self.saturate = saturate
         self.on_accept = on_accept
         self.buffer = deque()
@@ -85,7 +88,12 @@ class KeySource(Agent):
             return not self.buffer
         if self.rate <= 0.0:
             return False
-        if self.burst_on is not None:
+        if self.burst_on is not None and self.burst_fixed:
+            self.bursting = self.burst_cycle < self.burst_on
+            self.burst_cycle = (self.burst_cycle + 1) % (self.burst_on + self.burst_off)
+            if not self.bursting:
+                return False
+        elif self.burst_on is not None:
             if self.bursting and self.rng.random() < 1.0 / self.burst_on:
                 self.bursting = False
             elif not self.bursting and self.rng.random() < 1.0 / self.burst_off:

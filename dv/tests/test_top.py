@@ -1239,7 +1239,9 @@ class WriteRateTest(EryTest):
                              rate * CLOCK_HZ / 1e6, source.accepted_between(start, end), source.stats.drop_count,
                              source.stats.peak)
             env.bench.check(source.stats.drop_count == 0,
-                            f"lane {source.lane}: {source.stats.drop_count} keys dropped by a full source queue")
+                            f"lane {source.lane}: {source.stats.drop_count} keys dropped by a full source queue "
+                            f"of {source.depth}, the first in cycles "
+                            f"{[cycle for cycle, _ in source.stats.dropped[:6]]}")
             env.bench.check(rate >= WRITE_TARGET,
                             f"lane {source.lane}: {rate * CLOCK_HZ / 1e6:.1f} M writes/s, "
                             f"target 100 M/s (one every 5.75 cycles)")
@@ -1250,15 +1252,25 @@ class WriteRateTest(EryTest):
 
 @pyuvm.test()
 class BurstyWriteRateTest(WriteRateTest):
-    """The same with keys in bursts at the full rate, 100 cycles on and 93 off on average, which offers
-    297.6 Mpps over a long window."""
+    """The same with keys in bursts of exactly 100 cycles at the full rate and gaps of 93 cycles, which
+    offer 297.6 Mpps, from a source that holds the ⌈L/N⌉ + B + 1 keys that the specification gives for
+    such bursts."""
 
     window = 8_000
+    burst_on = 100
+    burst_off = 93
 
     def offer(self, source):
+        cfg = self.env.cfg
+        share = regmap.BY_NAME["TOKEN_SHARE"].reset_value(cfg)
         source.rate = 1.0
-        source.burst_on, source.burst_off = 100, 93
-        source.depth = 256
+        source.burst_on, source.burst_off = self.burst_on, self.burst_off
+        source.burst_fixed = True
+        source.depth = -(-self.burst_on // share) + cfg.max_batch + 1
+        self.env.bench.check(self.burst_off * (share - 1) >= self.burst_on,
+                             f"gaps of {self.burst_off} cycles are shorter than L/(N - 1)")
+        self.logger.info("lane %d: bursts of %d cycles, gaps of %d, source holds %d keys", source.lane,
+                         self.burst_on, self.burst_off, source.depth)
 
 
 # Rule-slot writes on the root leaf row of each live tree. Every write carries a flow index not used
