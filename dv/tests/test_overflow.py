@@ -14,14 +14,19 @@ from dv.gen.split import (
     overflow_entry,
     rule_megaflow,
 )
-from dv.model import CmdStatus, Key, Opcode, fence, nop, ovf_write, slot_write
-from dv.model.elog import LEVEL_OVERFLOW, SOURCE_LOOKUP, SOURCE_SCRUB, BadRow, bad_rows, lookup_location
+from dv.model import CmdStatus, Key, Lengths, Opcode, Rule, fence, nop, ovf_write, slot_write
+from dv.model import regs as regmap
+from dv.model.elog import (ECC_CORRECTED, LEVEL_LEAF, LEVEL_OVERFLOW, SOURCE_LOOKUP, SOURCE_SCRUB, BadRow, bad_rows,
+                           lookup_location)
 from dv.model.formats import EMPTY_SLOT, OverflowEntry, keys_to_dims
 from dv.model.model import classify
 from dv.model.secded import OVF_CODE
-from dv.model.validate import BUILD_COMPLETE
+from dv.model.readback import split_image
+from dv.model.validate import BUILD_COMPLETE, READ_LEVEL_LEAF, READ_LEVEL_OVERFLOW
 from dv.model.walk import walk_tree
+from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtEnv, ExtHostModel, ExtScoreboard, ExtTest, PortTree
+from dv.tb.readback import ReadBuffers
 from dv.tests.test_protect import check_log, location, until_corrected
 from dv.tests.test_top import CLOCK_HZ, KEY_RATE, WRITE_TARGET, keep_ring_full, lane_tokens
 from dv.tests.test_update import LANES, PortKeys, PortTable, UpdateTest, saturate, stall_outputs, verdict_name
@@ -1227,4 +1232,100 @@ class OverflowScrubRaceTest(OverflowEccTest):
         bench.check(dropped == 0, f"{dropped} error events dropped")
         bench.check(cancelled > 0, f"no correction was cancelled ({found} findings, {corrected} corrected)")
         await env.final_drain()
+        await env.check_final_stamp()
+
+
+@pyuvm.test()
+class ScrubWalkFromResetTest(OverflowEccTest):
+    """Single-bit errors planted after reset in a leaf row of the spare tree and in an overflow entry that
+    no command uses, with no write to SCRUB_PERIOD: the walk corrects both rows in both lanes and logs them
+    within the pass time stated for the reset value. Keys sent afterwards get the clean answers."""
+
+    scrub_walk = True
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        rng = random.Random(env.seed)
+        period = regmap.BY_NAME["SCRUB_PERIOD"].reset_value(cfg)
+        indices = max(cfg.leaf_rows, cfg.rows(cfg.levels), cfg.ovf_entries)
+        pass_cycles = indices * (period + 2 * env.latency + 8)
+        init_low, init_high = env.init_window
+        deadline = init_low + pass_cycles
+        self.logger.info("init_done rose in cycles %d to %d, one pass of %d indices takes at most %d cycles",
+                         init_low, init_high, indices, pass_cycles)
+
+        await env.setup(scrub=None, inject=True)
+        buffers = ReadBuffers(env)
+        buffers.scrubbing = True
+        got = await env.regs.read(regmap.SCRUB_PERIOD)
+        bench.check(got == period, f"SCRUB_PERIOD reads {got:#x} with no write, its reset value is {period:#x}")
+        # the last leaf row of the spare tree and the last overflow entry, written by nothing else
+        spare = cfg.spare
+        row, slot = cfg.leaf_rows - 1, 5
+        entry = cfg.ovf_entries - 1
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        ports = OverflowPorts(cfg, rng)
+        await env.load([command for index in range(entry) for command in ports.write(index)])
+        keys = PortEntryKeys(ports, tree_rules=[tree.rule(flow) for flow in FLOWS])
+        rule = Rule(77, Key(src_port=0x2345), Lengths(src_port=16))
+        leaf_place = (spare, LEVEL_LEAF, slot, row)
+        corrected, uncorrected = await env.ecc_counts()
+        await env.load([slot_write(spare, row, slot, rule, inject=[11])]
+                       + ovf_write(entry, OverflowEntry(), inject=[rng.randrange(700)]))
+        planted = bench.cycle
+        earliest = init_low + entry * period
+        bench.check(planted + 2 * env.latency < earliest,
+                    f"the errors were planted by cycle {planted}, but the walk may read entry {entry} from cycle "
+                    f"{earliest}")
+
+        # back-to-back reads near the bound, so that the cycle of the last correction is known closely
+        while True:
+            access = env.regs.post(RegAccess(False, ECC_CORRECTED))
+            await access.done.wait()
+            if access.data >= corrected + 4:
+                break
+            if access.addr_done > deadline:
+                bench.fail(f"ECC_CORRECTED reads {access.data} in cycle {access.addr_done}, {deadline - init_low} "
+                           f"cycles after init_done, expected {corrected + 4} within one pass")
+            if deadline - bench.cycle > 400:
+                await bench.wait(200)
+        done = access.addr_done
+        self.logger.info("measured: both rows corrected in both lanes by cycle %d, %d cycles after init_done, "
+                         "bound %d", done, done - init_low, pass_cycles)
+        counts = await env.ecc_counts()
+        bench.check(counts == (corrected + 4, uncorrected),
+                    f"ECC_CORRECTED and ECC_UNCORRECTED read {counts}, expected {(corrected + 4, uncorrected)}")
+
+        entries, dropped = await env.read_log()
+        scrub = [location(SOURCE_SCRUB, 0, lane, place) for lane in LANES for place in (place_of(entry), leaf_place)]
+        check_log(env, entries, dropped, expect_scrub=scrub, since=planted)
+        latest = env.stamp_of(done)
+        for item in entries:
+            if item.location in scrub:
+                bench.check(item.count == 0, f"{item.location} logged {item.count + 1} times")
+                bench.check(item.time <= latest, f"{item.location}: ELOG_TIME {item.time}, after the "
+                                                 f"timestamp {latest} of cycle {done}")
+        env.elog.reset()
+
+        # both lanes read back the corrected codewords
+        reads = [buffers.command(spare, READ_LEVEL_LEAF, row, slot, lane) for lane in LANES]
+        reads += [buffers.command(0, READ_LEVEL_OVERFLOW, entry, 0, lane) for lane in LANES]
+        await env.wait_commands()
+        for record in reads:
+            _, status = split_image(record.data)
+            bench.check(status == 0, f"{record.name()}: status word {status:#x} after the walk")
+        bench.check(buffers.checked["scrubbed"] == 4, f"reads that found the rows corrected: {buffers.summary()}")
+
+        env.offer(keys, 0.5)
+        await bench.wait(1000)
+        env.stop_keys()
+        await env.drain()
+        env.check_answers()
+        causes = [dict(board.causes) for board in env.scoreboards]
+        bench.check(all(board.answers.get(1, 0) for board in env.scoreboards), "no hit after the walk")
+        bench.check(not any(board.answers.get(2, 0) for board in env.scoreboards),
+                    f"error results after the walk corrected both rows, causes by lane {causes}")
         await env.check_final_stamp()
