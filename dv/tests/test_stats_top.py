@@ -4,7 +4,7 @@ import random
 import pyuvm
 
 from dv.gen.keys import key_in_rule
-from dv.model import Key, Lengths, Rule, flush, slot_write
+from dv.model import Key, Lengths, Opcode, Rule, fence, flush, slot_write
 from dv.model.config import FULL
 from dv.model.regs import IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS
 from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, flush_positions
@@ -656,3 +656,67 @@ class FlushSweepTieTest(ExtTest):
         bench.check(kinds == {"record", "flush"}, f"the offsets never crossed the sweep's visit: {outcomes}")
         await env.final_drain(slack=64)
         await env.check_final_stamp()
+
+
+@pyuvm.test()
+class HeldFenceTokenCountTest(ExtTest):
+    """A FENCE and then a FLUSH issued while both outputs are stalled with results ahead of them:
+    LANE_TOKENS of both lanes counts each token once it reaches the end of the lane, while its completion
+    is still held, and not again when the stall ends and the token is released."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup()
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flow = 6
+        stall = 600
+
+        for command in (fence(), flush(flow)):
+            name = "FENCE" if command.opcode == Opcode.FENCE else "FLUSH"
+            env.keys([tree.rule(flow), tree.rule(1)], rate=1.0)
+            await bench.wait(200)
+            stall_start = bench.cycle + 4
+            stall_end = stall_start + stall
+            for lane in (0, 1):
+                env.monitors[lane].pattern.stall(stall_start, stall)
+                env.analysis.write(("stall", stall))
+            await bench.wait(env.latency + 40)
+            before = [await env.read_counter(lane, "tokens") for lane in (0, 1)]
+            committed = env.ring.expected_tokens()
+            entry = env.submit([command])[0]
+            expected = env.ring.history[-1]
+            bench.check(expected.cmd_id == entry.cmd_id, f"{name}: the last completion resolved is not its own")
+            tokens = env.ring.expected_tokens() - committed
+            bench.check(tokens == 1, f"{name}: the model gives {tokens} tokens")
+            target = [count + tokens for count in before]
+
+            # counted at the end of the lane while the completion is held by the stall
+            counts = before
+            while counts != target:
+                bench.check(bench.cycle < stall_end - 50,
+                            f"{name}: LANE_TOKENS {counts} by cycle {bench.cycle}, expected {target} before the "
+                            f"stall ends in cycle {stall_end}")
+                await bench.wait(8)
+                counts = [await env.read_counter(lane, "tokens") for lane in (0, 1)]
+            seen = bench.cycle
+            bench.check(expected.written < 0, f"{name}: completion written in cycle {expected.written}, inside "
+                                              f"the stall")
+            self.logger.info("measured: %s counted by LANE_TOKENS in both lanes by cycle %d, %d cycles before "
+                             "the stall ends", name, seen, stall_end - seen)
+
+            # the release counts nothing
+            await env.wait_commands(limit=stall + 2000)
+            bench.check(expected.written > stall_end,
+                        f"{name}: completion written in cycle {expected.written}, the stall ended in {stall_end}")
+            await bench.wait(4 * env.latency)
+            after = [await env.read_counter(lane, "tokens") for lane in (0, 1)]
+            bench.check(after == target, f"{name}: LANE_TOKENS {after} after the release, expected {target}")
+            env.stop_keys()
+            await env.drain()
+            env.check_stats(drained=False)
+        await env.final_drain()
+        await env.check_final_stamp()
+
