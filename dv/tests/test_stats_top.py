@@ -7,7 +7,7 @@ from dv.gen.keys import key_in_rule
 from dv.model import Key, Lengths, Opcode, Rule, fence, flush, slot_write
 from dv.model.config import FULL
 from dv.model.regs import IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS
-from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, flush_positions
+from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, TS_PRESCALE, flush_positions
 from dv.tb.axil import RegAccess
 from dv.tb.export_ring import AXI_ID_EXPORT
 from dv.model.elog import ECC_UNCORRECTED, LEVEL_COUNTER, SOURCE_STATS, Location
@@ -720,3 +720,135 @@ class HeldFenceTokenCountTest(ExtTest):
         await env.final_drain()
         await env.check_final_stamp()
 
+
+# One uncorrectable lookup event on an empty log. ECC_UNCORRECTED, read back to back, brackets the
+# event's arrival cycle, and the entry's time must be the model's timestamp two cycles after it.
+async def timed_event(env, key, push_at):
+    bench = env.bench
+    before = await env.regs.read(ECC_UNCORRECTED)
+    await bench.wait(max(0, push_at - bench.cycle))
+    record = env.sources[0].push(key)
+    previous = bench.cycle
+    while True:
+        access = env.regs.post(RegAccess(False, ECC_UNCORRECTED))
+        await access.done.wait()
+        if access.data != before:
+            break
+        previous = access.addr_done
+        if bench.cycle - record.born > 400:
+            bench.fail(f"no uncorrectable event counted within 400 cycles of the key born in cycle {record.born}")
+    arrival = range(previous, access.addr_done)
+    entries, _ = await env.read_log()
+    bench.check(len(entries) == 1, f"{len(entries)} log entries for one key")
+    env.elog.reset()
+    return record, arrival, entries[0].time
+
+
+@pyuvm.test()
+class PrescalePhaseTest(ExtTest):
+    """The timestamp after TS_PRESCALE writes, taken from error log entries and compared exactly with the
+    model of the prescale count: writes below and above the running count, with events placed around the
+    ticks that the rule gives."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        rng = random.Random(env.seed)
+        await env.setup(inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        rule, row, slot = tree.rules[7]
+        await env.load([slot_write(0, row, slot, rule, inject=[120, 380])])
+        key, _ = FlowKeys([rule])(rng)
+        await env.read_log()
+        env.elog.reset()
+        model = env.timestamp
+        problems = []
+        decisive = 0
+
+        def check(what, arrival, time):
+            nonlocal decisive
+            allowed = sorted({model.at(cycle + 2) for cycle in arrival})
+            decisive += len(allowed) == 1
+            if time not in allowed:
+                problems.append(f"{what}: ELOG_TIME {time}, the model gives {allowed} for arrival in cycles "
+                                f"{arrival.start} to {arrival.stop - 1}")
+
+        # at TS_PRESCALE 0 the time names the arrival cycle, which gives the delay from handshake to arrival
+        record, arrival, time = await timed_event(env, key, bench.cycle + 8)
+        check("prescale 0", arrival, time)
+        delay = model.start + time - 2 - record.accepted
+        self.logger.info("measured: lookup event arrives %d cycles after the key's handshake", delay)
+
+        lag = 0
+
+        async def write(value, at):
+            nonlocal lag
+            await bench.wait(max(0, at - bench.cycle))
+            access = await env.regs.write(TS_PRESCALE, value)
+            accepted = max(access.addr_done, access.data_done)
+            lag = accepted - access.issued
+            return accepted
+
+        # a write whose new value is first compared with the given count
+        async def write_at_count(value, count):
+            cycle = bench.cycle + 8 + lag
+            while model.state(cycle + 1)[1] != count:
+                cycle += 1
+            accepted = await write(value, cycle - lag)
+            _, seen = model.state(accepted + 1)
+            self.logger.info("TS_PRESCALE %d accepted in cycle %d, first compared with a count of %d", value,
+                             accepted, seen)
+            return accepted, seen
+
+        # the key is pushed so that its event's time is taken in cycle `sample`, or whole periods later
+        async def sample_at(what, sample, period=None):
+            while period and sample - 3 - delay < bench.cycle + 8:
+                sample += period
+            record, arrival, time = await timed_event(env, key, sample - 3 - delay)
+            check(what, arrival, time)
+            return record
+
+        def next_tick(after):
+            cycle = after + 1
+            while model.at(cycle) == model.at(after):
+                cycle += 1
+            return cycle
+
+        # a long period from a count of zero
+        accepted = await write(999, bench.cycle + 4)
+        await sample_at("999 written at a count of 0", accepted + 300)
+
+        # a shorter period below the running count: the tick comes in the second cycle after the write
+        accepted, count = await write_at_count(9, 500)
+        bench.check(count > 9, f"TS_PRESCALE 9 met a count of {count}, not above it")
+        first = next_tick(accepted)
+        bench.check(first == accepted + 2, f"the model's first tick is in cycle {first}, write accepted in {accepted}")
+        for offset in (5, 15, 45):
+            await sample_at(f"9 written below the count, {offset} cycles past the first tick", first + offset, 10)
+
+        # a longer period above the running count stretches the running interval
+        accepted, count = await write_at_count(99, 5)
+        bench.check(0 < count < 9, f"TS_PRESCALE 99 met a count of {count}, which does not tell a stretched "
+                                   f"interval from a restarted one")
+        tick = next_tick(accepted)
+        bench.check(tick == accepted + 2 + 99 - count, f"the model's next tick is in cycle {tick}")
+        await sample_at("99 written above the count, before the stretched tick", tick - 4)
+        await sample_at("99 written above the count, after the stretched tick", tick + 4)
+        await sample_at("99 written above the count, three periods on", tick + 3 * 100 + 50)
+
+        # the count reaching a new value exactly, and zero again
+        _, count = model.state(bench.cycle + 10)
+        accepted = await write(count + 30, bench.cycle + 10)
+        tick = next_tick(accepted)
+        await sample_at("a value just above the count, after its tick", tick + 4)
+        accepted = await write(0, bench.cycle + 5)
+        await sample_at("0 written", accepted + 200)
+
+        self.logger.info("%d timed events, %d with one allowed time", 10, decisive)
+        bench.check(not problems, f"{len(problems)} timestamp mismatches: " + "; ".join(problems))
+        bench.check(decisive >= 8, f"only {decisive} of 10 events had a single allowed time")
+        await env.load([slot_write(0, row, slot, rule)])
+        await env.final_drain()
+        await env.check_final_stamp()
