@@ -278,7 +278,9 @@ Fourth review
 -------------
 
 The plan as changed by the overflow table, read-back and the complete register block was reviewed again
-in the same way. Rows 28 and 29 changed the design, and the rest changed the specification.
+in the same way. Rows 28 and 29 changed the design. Row 30 first changed only the specification, and
+later the design too, when ``SCRUB_PERIOD`` was given a nonzero reset value. The rest changed the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -310,10 +312,10 @@ in the same way. Rows 28 and 29 changed the design, and the rest changed the spe
        which no key reads, are never found, and the rebuild that makes the tree live returns errors for
        every key that reaches the slot.
      - medium
-     - No change to the design, because a walk from reset would move the slot timing that software sets
-       up. The specification states that the walk runs only once software writes ``SCRUB_PERIOD``, and
-       the README lists it.
-     - none, stated limit
+     - ``SCRUB_PERIOD`` resets to 1,024, so the walk runs from the end of initialization and reaches every
+       row within the pass time that the specification states (34,560 cycles at the reduced size).
+       Software that counts slots, and the testbenches that do, write zero before the first key.
+     - ``ScrubWalkFromResetTest``
    * - 31
      - The push condition and the lane drift were stated against token FIFO space only. With one lane
        taking a key every cycle, about 22 single overflow writes fill its 16-entry mask FIFO while its

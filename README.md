@@ -49,8 +49,9 @@ register header `include/ery_pce_regs.h`.
 - SECDED on every node, rule-slot, overflow and counter row, checked on the lookup path, with error
   injection on node, rule-slot and overflow writes. Every overflow entry's full syndrome is checked for
   every key. A scrubber in each lane corrects rows in place through free and reserved slots, and scrubs
-  the row of a correctable lookup error next. One error log for both lanes merges repeats and counts
-  what it drops.
+  the row of a correctable lookup error next. Its walk runs from reset, one row index every 1,024 cycles
+  (`SCRUB_PERIOD`), so rows that no key reads are scrubbed too. One error log for both lanes merges
+  repeats and counts what it drops.
 - Maintenance slots in admission for scrubs and statistics gaps, with the reserved slot alternating
   parity.
 - Flow counters in two single-port banks per lane with read-modify-write, forwarding, poison on an
@@ -122,9 +123,6 @@ layout has been run.
 - The coverage and formal targets do not exist yet.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
-- `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
-  tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
-  every row they read and every overflow entry.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 (a reset value
   that only an operation in the first two cycles after reset could see) is waived with its reason in
