@@ -29,6 +29,12 @@ every port check the handshakes and the bursts, and every valid and ready output
 in every cycle held in reset. Each test ends with a probe key in each lane, whose stamp must equal the
 number of committed tokens.
 
+The testbench writes zero to ``SCRUB_PERIOD`` while the tables initialize after the first reset, because
+the walk from reset would take slots that the tests of exact slot timing count. ``RegisterResetTest``,
+``HeaderTest`` and ``ScrubWalkFromResetTest`` keep the reset value. Tests that reset the block again
+write zero in their own set-up where they need it. The model of the timestamp follows every
+``TS_PRESCALE`` write that the register master makes, from the cycle in which the write is accepted.
+
 Suites
 ------
 
@@ -340,10 +346,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - the specification's target, model
    * - ``top``
      - ``BurstyWriteRateTest``
-     - as ``WriteRateTest``, with a source queue of 256 keys
-     - keys on both lanes in bursts at the full rate, 100 cycles on and 93 off on average, which offers
-       297.6 Mpps over the window, the ring kept full as above
-     - the specification's target, model
+     - as ``WriteRateTest``, with a source queue of ⌈L/N⌉ + B + 1 keys (30 at the reduced size),
+       computed from the specification's rule for bursty sources
+     - keys on both lanes in bursts of exactly 100 cycles at the full rate and gaps of exactly 93 cycles,
+       which offer 297.6 Mpps, the ring kept full as above
+     - the specification's target and queue bound, model
    * - ``top``
      - ``LaneDriftTest``
      - one lane ahead of the other by at least half the token FIFO depth, both by LANE_TOKENS and by the
@@ -700,6 +707,20 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        later records exact, the statistics events logged
      - the error planted in both banks of lane 0 through the counter macro models, hits in both lanes
      - statistics model, error log model
+   * - ``stats_top``
+     - ``HeldFenceTokenCountTest``
+     - LANE_TOKENS of both lanes counting a FENCE, and then a FLUSH, while its completion is held by
+       the stall, and not counting it again at the release
+     - keys in every cycle of both lanes, both outputs stalled for 600 cycles, the FENCE or FLUSH issued
+       once the result buffers hold results ahead of it
+     - token count of the model, Registers section of the specification
+   * - ``stats_top``
+     - ``PrescalePhaseTest``
+     - ELOG_TIME of single lookup events equal to the model's timestamp two cycles after the event's
+       arrival, which reads of ECC_UNCORRECTED back to back bracket to a few cycles
+     - TS_PRESCALE 0, then 999, 9 written below the running count, 99 written above it and a value
+       30 above the count, with events placed just before and after the ticks that the rule gives
+     - timestamp model (``dv/model/stats.py``) from every TS_PRESCALE write the testbench makes
    * - ``overflow_top``
      - ``OverflowBackToBackTest``
      - every key of both lanes, no key inside a batch, LANE_TOKENS, lane 0 leading by the mask FIFO depth
@@ -770,6 +791,15 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - one entry planted with a single error and rewritten with another flow three overflow writes later,
        over and over, SCRUB_PERIOD 1
      - model at each key's stamp
+   * - ``overflow_top``
+     - ``ScrubWalkFromResetTest``
+     - both rows corrected in both lanes (ECC_CORRECTED, read-back of both lanes) and logged by scrubs
+       within one pass at the reset value of SCRUB_PERIOD, R · (SCRUB_PERIOD + 2·LAT + 8) cycles from
+       ``init_done``, then keys answered without errors
+     - no write to SCRUB_PERIOD, single-bit errors injected after reset into the last leaf row of the
+       spare tree and into the last overflow entry, which nothing else writes, keys only once both are
+       corrected
+     - register model, model at each key's stamp
    * - ``readback``
      - ``ReadEveryTableTest``
      - the root, every node level, a rule slot, counters, the tree map and an overflow entry read in each
@@ -1372,9 +1402,10 @@ by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWr
 by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
 ``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
 14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 24 by
-``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest`` and row
-29 by the unit test ``marked_entry_never_corrected``. The corner cases of a move between trees and of a
-double-bit error on a key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
+``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest``, row 29
+by the unit test ``marked_entry_never_corrected`` and row 30 by ``ScrubWalkFromResetTest``. The corner
+cases of a move between trees and of a double-bit error on a key's leaf row are covered by
+``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
 leaf split under traffic by ``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``, and a
 fence issued while both lanes are stalled by ``FenceStallTest``. The rules that decide each outcome are
 stated in the interface specification, mostly under Ordering and Completions. Both tests below can be
