@@ -101,7 +101,7 @@ Simulation uses the reduced size, and the layout run will too. The `top_full`, `
 | Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | `make test` (`top`, `SaturatedUpdatesTest`) |
 | Keys per cycle, keys, updates and maintenance saturated | at least 7 in 8 per lane | 0.871 to 0.874 per window, within 7W/8 − B − 1 (see known issues) | `make test` (`protect`, `MaintenanceProgressTest`) |
 | Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top`, `WriteRateTest`) |
-| The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top`, `BurstyWriteRateTest`) |
+| The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
