@@ -382,8 +382,10 @@ class HeaderTest(RegsTest):
 
         # byte strobes and the ignored address bits
         period = regmap.SCRUB_PERIOD
-        for data, strb, value in ((0x11223344, 0x5, 0x00220044), (0xAABBCCDD, 0xA, 0xAA22CC44),
-                                  (0x55555555, 0x0, 0xAA22CC44), (0x00000077, 0x1, 0xAA22CC77)):
+        value = idle[period]
+        for data, strb in ((0x11223344, 0x5), (0xAABBCCDD, 0xA), (0x55555555, 0x0), (0x00000077, 0x1)):
+            bytes_written = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+            value = value & ~bytes_written | data & bytes_written
             got = await write_read(period, data, strb)
             if got != value:
                 problems.append(f"SCRUB_PERIOD: write of {data:#x} with strobes {strb:#x} reads {got:#x}, "
@@ -397,7 +399,7 @@ class HeaderTest(RegsTest):
             got = await regs.read(regmap.ID + low)
             if got != idle[regmap.ID]:
                 problems.append(f"ID read at {low:#x} gives {got:#x}")
-        await regs.write(period, 0)
+        await regs.write(period, idle[period])
 
         # unmapped offsets read zero and take no write
         unmapped = [offset for offset in range(0, regmap.ADDRESS_SPACE, 4) if offset not in regmap.BY_OFFSET]
