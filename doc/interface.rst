@@ -326,7 +326,11 @@ A reset abandons everything in flight:
 * AXI4 bursts in flight on the master, whatever their state,
 * table contents, counters, the error log and every register, which return to their reset values.
 
-The ring indices restart at zero, so the host must reset its own ring state with the block. Because a
+The ring indices restart at zero, so the host must reset its own ring state with the block. Because
+the phase restarts at 1, the host must also write phase 0 into every entry of the completion and
+export rings (or give the block freshly zeroed rings) after each reset and before it sets
+``CTRL.enable``. Otherwise entries of the previous run show the phase of the first pass and are taken
+for new ones. Because a
 reset can cut an AXI4 burst in the middle, and a response to a burst issued before reset would be taken
 for a new one, the AXI4 master must be reset together with its interconnect.
 
@@ -1141,10 +1145,10 @@ The timestamp and a prescale count are both zero in the first cycle after the in
 released. In every cycle in which the prescale count is at least ``TS_PRESCALE``, the timestamp
 increments in the next cycle and the count returns to zero, and in every other cycle the count
 increments. The count is compared with the new value of a ``TS_PRESCALE`` write from the cycle after
-the write is accepted. A write neither restarts the count nor drops a tick, so after a write that sets
-a value below the running count the timestamp increments in the second cycle after the write is
-accepted, and after a write that sets a larger value the running period is stretched to the new
-length.
+the write is accepted. A write neither restarts the count nor drops a tick. An increment that the old value makes due
+in the cycle in which the write is accepted still takes place in the next cycle. Otherwise, when the
+new value is no more than the count in the cycle after the write is accepted, the timestamp increments
+in the cycle after that, and when it is larger the running period is stretched to the new length.
 
 A bank holds one counter row per flow as a SECDED codeword (see `SECDED code`_) with the data bits below.
 A sweep or flush clear returns the row and leaves it zero.
@@ -1274,7 +1278,9 @@ the walk after the scrub in progress.
 setup and rows that no key reads (the spare tree, unused leaf rows and overflow entries) are scrubbed
 too. With no key or token waiting for a slot, a pass over R row indices takes at most
 R · (``SCRUB_PERIOD`` + 2·LAT + 8) cycles from ``STATUS.init_done``, because each walk read waits for
-the period and for the previous scrub, which takes at most 2·LAT + 8 cycles. At the reset value that
+the period and for the previous scrub, which takes at most 2·LAT + 8 cycles while its read finds no more
+than LAT failing rows. A scrub read that finds more keeps the log's scrub input busy for one cycle a
+row, and the next walk read waits for that too. At the reset value that
 is 1,436,160 cycles (2.5 ms at 575 MHz) at full size (R = 1,280, LAT = 45) and 34,560 cycles (60 µs)
 at reduced size (R = 32, LAT = 24). Under keys and tokens in every slot each walk read also waits for a
 maintenance opportunity (see `Slot scheduling`_). Testbenches that depend on exact slot timing write
@@ -1746,9 +1752,16 @@ its effect, and the counts of a failed FLUSH completion are lost with it. The co
 record were cleared from the counters when the sweep read them, so they are lost too, and a later
 record or flush of the flow does not carry them.
 
-The host memory at a failed entry keeps its old contents. Because the phase bit of every completion and
-record toggles at each wrap of its ring, that entry normally holds the phase of the previous pass, or
-the host's own initial value, and the host can tell it from a written entry. A capture register keeps
+The host memory at a failed entry may keep its old contents. A host tells a failed entry from a
+written one by its phase bit, and for that it follows two rules. It reads ``CPL_TAIL`` (``EXP_TAIL``)
+first and then only the entries below it, because an entry whose write is still in flight also shows
+the old phase. When it consumes an entry with the wrong phase, it writes the phase of the pass that it
+is consuming into that entry before it moves its head on, so that the entry can never show the right
+phase on a later pass after a second failure. ``CPL_WR_ERRORS`` and ``EXP_WR_ERRORS`` count every
+failure, and the capture registers name only the first one after their IRQ_STATUS bit was cleared, so
+a second failed record before the host clears bit 5 is counted but its flow is not named. The counts of
+a failed export record are the one case in which counted hits never reach the host, and
+``EXP_WR_ERRORS`` is then nonzero. A capture register keeps
 its value until software clears its IRQ_STATUS bit. An error taken in the cycle in which the clearing
 write is accepted sets the bit again and stores its own index.
 
