@@ -189,8 +189,8 @@ like a single error and the correction would then write a clean codeword of wron
 The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.
 The scrubber holds the tree rows' events of that read until the report arrives, so the overflow event
 reaches the log first, and it counts the correction in ``ECC_CORRECTED``. Because the correction needs
-no scrub write slot, one scrub can correct the overflow entry and one tree row. An overflow error on a
-key without a bad mark reaches the scrubber as a hint, as a correctable tree row does.
+no scrub write slot, one scrub can correct the overflow entry and one tree row. An overflow error on a key that the full decode finds correctable
+reaches the scrubber as a hint, as a correctable tree row does.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
 an update stage. The compare stage compares each event with the 16 entries and with the events in the
@@ -211,8 +211,9 @@ several times, and two different indices are a conflict error. The result carrie
 token stamp, the count of tokens that entered the lane before the key.
 
 The lookup event of an error names the lowest live tree with an error, or the overflow entry
-(level 15, tree 0, slot 0) when no live tree has one. An overflow event is uncorrectable only when the
-entry carries a bad mark.
+(level 15, tree 0, slot 0) when no live tree has one. An overflow event is uncorrectable when the
+entry carries a bad mark or does not hold a single error, and the hint of a correctable entry goes to
+the scrubber.
 
 A read token that names the lane leaves the merger one cycle after it arrives, on its own exit to the
 read-back unit with its op, completion tag and data. It never waits for the results ahead of it,
