@@ -30,6 +30,8 @@ class Expect:
     overflow_rows: tuple = ()
     overflow_fixed: tuple = ()
     overflow_hidden: tuple = ()
+    # rules in force and overflow entries that match the key, so two when a flow sits in two trees
+    matches: int = 0
 
     def verdict(self):
         return (self.status, self.cause, self.flow)
@@ -236,11 +238,13 @@ class Model:
         _, values, masks, flows = state.in_force()
         dims = keys_to_dims(keys)
         linear = []
+        counts = []
         chunk = max(1, 4_000_000 // max(1, values.size))
         for first in range(0, len(keys), chunk):
             block = dims[first:first + chunk, None, :]
             hit = ((block & masks[None]) == values[None]).all(axis=2)
             linear.extend(set(int(f) for f in flows[row]) for row in hit)
+            counts.extend(int(count) for count in hit.sum(axis=1))
 
         live = [tree for tree in range(self.cfg.trees) if state.is_live(tree)]
         view = state.overflow_view(self.ovf_check)
@@ -248,9 +252,10 @@ class Model:
         corrected = [entry for entry in view.corrected if entry.valid] if view.failing else stored
         overflow_ecc = bool(view.failing)
         answers = []
-        for key, key_linear, key_dim in zip(keys, linear, dims):
+        for key, key_linear, key_count, key_dim in zip(keys, linear, counts, dims):
             packed = pack_key(key) if stored or corrected else 0
-            overflow = set(entry.flow for entry in stored if entry.hits(packed))
+            overflow_hits = [entry.flow for entry in stored if entry.hits(packed)]
+            overflow = set(overflow_hits)
             fixed = overflow if corrected is stored else set(entry.flow for entry in corrected if entry.hits(packed))
             walks = [walk_tree(state, tree, key_dim, self.root_checked) for tree in live]
             tree_walked = set(flow for walk in walks for flow in walk.flows)
@@ -261,7 +266,7 @@ class Model:
             status, cause, flow = classify(flows, bool(ecc_trees), overflow_ecc)
             answer = Expect(int(status), int(cause), flow, stamp, tuple(sorted(key_linear)),
                             tuple(sorted(tree_walked)), tuple(sorted(overflow)), ecc_trees, agree,
-                            view.failing, tuple(sorted(fixed)), view.hidden)
+                            view.failing, tuple(sorted(fixed)), view.hidden, key_count + len(overflow_hits))
             if self.strict and not agree:
                 raise ModelError(f"tree walk disagrees with linear search for {key}: {answer}")
             answers.append(answer)
