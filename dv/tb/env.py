@@ -10,6 +10,7 @@ from dv.model.formats import Key
 from . import coverage_points
 from .axil import RegMaster
 from .bench import Bench, LevelMonitor, ResetHook, ResetLevels, TestbenchError
+from .cover_probes import CoverProbes, outputs_state
 from .host_mem import HostMemory
 from .oracle import HostModel
 from .ring import RingDriver
@@ -31,16 +32,25 @@ def top_size(dut):
 class CoverageCollector(uvm_subscriber):
     def write(self, item):
         kind, payload = item
-        if kind == "result":
-            coverage_points.sample_result(*payload)
-        elif kind == "command":
-            coverage_points.sample_command(*payload)
-        elif kind == "stall":
-            coverage_points.sample_stall(payload)
-        elif kind == "reset":
-            coverage_points.sample_reset(payload)
-        elif kind == "fence":
-            coverage_points.sample_fence(payload)
+        sample = getattr(coverage_points, f"sample_{kind}")
+        if kind in ("result", "command"):
+            sample(*payload)
+        else:
+            sample(payload)
+
+
+# coverage of one lane's results
+class LaneCoverage:
+    def __init__(self, env, lane):
+        self.env = env
+        self.lane = lane
+
+    def result(self, res, latency, clear):
+        self.env.result(res, latency, clear)
+        self.env.probes.result(self.lane, self.env.scoreboards[self.lane].last_result[0], res)
+
+    def answers(self, pending, expects):
+        self.env.probes.answers(pending, expects)
 
 
 class EryEnv(uvm_env):
@@ -73,26 +83,28 @@ class EryEnv(uvm_env):
             self.monitors.append(monitor)
             self.scoreboards.append(board)
         self.irq = self.bench.add(LevelMonitor(self.bench, self.dut.irq))
+        self.probes = self.bench.add(CoverProbes(self))
         self.analysis = uvm_analysis_port("analysis", self)
         self.coverage = CoverageCollector("coverage", self)
 
     def connect_phase(self):
         self.analysis.connect(self.coverage.analysis_export)
-        for board in self.scoreboards:
-            board.coverage = self
+        for lane, board in enumerate(self.scoreboards):
+            board.coverage = LaneCoverage(self, lane)
         self.ring.on_complete = self.on_complete
         self.ring.on_written = self.on_written
+        self.ring.on_submit = self.probes.submitted
 
     def on_written(self, command):
         if command.fence:
             self.fences.fence_written(command.position, command.issued, command.written)
-            stalled = any(monitor.stalled_between(command.submitted, command.written) for monitor in self.monitors)
-            self.analysis.write(("fence", "stalled" if stalled else "free"))
+            self.analysis.write(("fence", outputs_state(self.monitors, command.submitted, command.written)))
 
     def on_complete(self, command):
         if command.fence:
             self.ledger.fence_done(command.completed, command.position)
         self.analysis.write(("command", (command.opcode, command.status)))
+        self.probes.completed(command)
 
     # coverage fan-out from the scoreboards
     def result(self, res, latency, clear):
@@ -221,6 +233,7 @@ class EryTest(uvm_test):
         raise NotImplementedError
 
     def report(self, env):
+        env.probes.finish()
         coverage_points.report(self.logger.debug, os.environ.get("ERY_COVERAGE_FILE", "coverage_top.yml"))
         for board in env.scoreboards:
             latency = board.latencies

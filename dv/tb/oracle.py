@@ -43,5 +43,8 @@ class HostModel:
     def answers(self, keys, stamps, lane=0):
         return [expect.verdict() for expect in self.model.expect_many(keys, stamps, lane)]
 
+    def expects(self, keys, stamps, lane=0):
+        return self.model.expect_many(keys, stamps, lane)
+
     def explain(self, key, stamp, lane=0):
         return str(self.model.expect(key, stamp, lane))

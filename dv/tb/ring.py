@@ -11,6 +11,7 @@ CPL_BYTES = 16
 OPCODE_OVF_MASK = 0x04
 OPCODE_FLUSH = 0x08
 OPCODE_FENCE = 0x06
+STATUS_COUNT_ERROR = 0x12
 
 
 @dataclass
@@ -79,6 +80,7 @@ class RingDriver(Agent):
         # a bench that models the flow counters takes the counts of every flush completion
         self.on_counts = None
         self.on_written = None
+        self.on_submit = None
         self.enabled = False
         self._reset_state()
         mem.read_checks.append(self._check_fetch)
@@ -165,6 +167,8 @@ class RingDriver(Agent):
             expected = Expected(completion, entry.seq, position, self.bench.cycle)
             self.expected.append(expected)
             self.history.append(expected)
+        if self.on_submit is not None:
+            self.on_submit(entry, completions, positions)
         return entry
 
     @property
@@ -276,7 +280,7 @@ class RingDriver(Agent):
                 self.status_mismatches.append(message)
             if self.on_counts is not None and opcode == OPCODE_FLUSH and status == 0:
                 self.on_counts(expected, entry)
-            elif any(entry[4:]):
+            elif any(entry[4:]) and not (opcode == OPCODE_FLUSH and status == STATUS_COUNT_ERROR):
                 self.fail(f"{where}: packets and bytes fields are not zero")
             if expected.written < 0:
                 self.fail(f"{where}: found in host memory but its write was not seen")

@@ -217,9 +217,12 @@ class Scoreboard:
         if not self.unchecked:
             return
         pending, self.unchecked = self.unchecked, []
-        expected = self.oracle.answers([record.key for record, _ in pending],
-                                       [res.stamp for _, res in pending], self.lane)
-        for (record, res), want in zip(pending, expected):
+        expects = self.oracle.expects([record.key for record, _ in pending],
+                                      [res.stamp for _, res in pending], self.lane)
+        if self.coverage is not None:
+            self.coverage.answers(pending, expects)
+        for (record, res), expect in zip(pending, expects):
+            want = expect.verdict()
             if res.verdict() != tuple(want):
                 detail = self.oracle.explain(record.key, res.stamp, self.lane)
                 self.fail(f"key tag {record.tag:#06x} accepted in cycle {record.accepted}: "
