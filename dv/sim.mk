@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
+SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -45,6 +45,11 @@ overflow_top_MODULE := dv.tests.test_overflow
 overflow_top_TOPLEVEL := ery_pce_top
 overflow_top_PARAMS := SIZE=1
 overflow_top_RANDOM_INIT := ery_pce_top
+
+cover_MODULE := dv.tests.test_cover
+cover_TOPLEVEL := ery_pce_top
+cover_PARAMS := SIZE=1
+cover_RANDOM_INIT := ery_pce_top
 
 readback_MODULE := dv.tests.test_read
 readback_TOPLEVEL := ery_pce_top

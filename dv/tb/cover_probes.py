@@ -27,6 +27,7 @@ SIGNATURES = {
     "lane": ("scrub_corrected", "stats_op_o", "live_mask_o"),
     "regs": ("lane_events_i", "cmd_doorbell", "elog_pop"),
     "err_log": ("event_loc", "corrected", "status_o", "pop"),
+    "stats": ("stats_op_i", "sweep_req_ready", "flush_gap_bank", "counter_read"),
 }
 
 # bins hit in this process, whose probes are no longer read

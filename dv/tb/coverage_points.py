@@ -4,7 +4,7 @@ import yaml
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 OPCODES = list(range(0x09)) + ["other"]
-STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x11]
+STATUSES = [0x00, 0x01, 0x02, 0x03, 0x04, 0x05, 0x07, 0x08, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x11, 0x12]
 CAUSES = [0, 1, 2, 3]
 STALLS = [1, 7, 200]
 LANES = [0, 1]
@@ -25,8 +25,6 @@ EXCLUDED = {
         0x06: "BAD_SLOT, the slot field is no wider than the eight slots of a leaf row",
         0x0F: "BAD_LANE, the lane field of a READ is no wider than the two lanes",
         0x10: "NOT_SUPPORTED, the complete block never returns it",
-        0x12: "COUNT_ERROR, only a counter row error planted through the macro models gives it, and the test "
-              "that plants one reports the error in an export record",
     },
     "top.ecc.found": {
         "('counter', 'single', 'lookup')": "a lookup reads no counter row, the statistics unit finds its errors",
