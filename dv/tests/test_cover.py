@@ -119,6 +119,9 @@ class CounterSaturationTest(CoverTest):
                     "the flush completion status was not COUNT_ERROR")
         env.ring.status_mismatches.clear()
 
+        # the model gives OK for this flush, so the status seen and checked above is sampled here
+        env.analysis.write(("command", (int(Opcode.FLUSH), seen[0][0])))
+
         # the same through the sweep, both lanes' banks of one flow planted near the largest byte count
         other = FLOWS[2]
         for lane in (0, 1):
