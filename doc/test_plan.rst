@@ -37,8 +37,8 @@ given).
 
 The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
 ``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT``, ``stats_top_RANDOM_INIT``,
-``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT`` and
-``readback_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT``, ``readback_RANDOM_INIT``
+and ``cover_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
 value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by
 reset shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first
 clock edge, so the asynchronous reset acts on that random state. The unit suites do not set a random
@@ -87,6 +87,10 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_read.py``
+   * - ``cover``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_cover.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -445,6 +449,65 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - reset values at full size during and after initialization, CONFIG0 and CONFIG1 fields
      - register reads after reset
      - register table of the model, full configuration
+   * - ``regs_full``
+     - ``FullSizeRegisterUseTest``
+     - every writable register, range and doorbell at the full ring sizes, read-only registers
+       ignoring writes, both live masks after tree-map writes of all nine trees, lane and command
+       counters
+     - pattern writes with read-back, two tree-map writes, a rejected FLUSH, keys at 0.5 per cycle
+       in both lanes
+     - register table of the model, results and completions of the model
+   * - ``cover``
+     - ``CounterSaturationTest``
+     - a flow's packets and bytes carried past their largest values: the flush returns both sums at
+       their largest values with COUNT_ERROR, and a sweep record whose byte sum passes the largest
+       value carries it with the error set
+     - a lane 0 counter row planted 2 packets and 500 bytes below the largest values, six hits of 100
+       bytes and a FLUSH, then rows of another flow planted in all four banks, one hit in each lane and
+       a sweep
+     - saturating counters of the statistics unit testbench's model, for every split of the hits
+       between the banks
+   * - ``cover``
+     - ``CounterReadTimeTest``
+     - the last-hit time of each bank returned by a counter read, between the timestamp of the last
+       hit's handshake and that of the lane latency after it, zero in a bank that counted nothing, and
+       with a timestamp prescale of 3
+     - hits at known cycles in each lane in turn, a counter read and a FLUSH after each group
+     - timestamps of the handshake cycles
+   * - ``cover``
+     - ``ElogSaturationTest``
+     - ``ELOG_COUNT`` and the dropped count of ``ELOG_STATUS`` counting on from 0xFFF0 and stopping at
+       0xFFFF
+     - both planted at 0xFFF0, then 5 and 40 lookup events on a held entry, and the same numbers of
+       events on a full log
+     - lookup events of the model
+   * - ``cover``
+     - ``CounterWrapTest``
+     - every lane counter, ``CMD_COUNT``, ``CMD_ERRORS`` and ``ECC_UNCORRECTED`` wrapping through zero
+     - each planted a few counts below 2^32, then keys at 0.5 per cycle with hits, misses and double
+       errors, and commands with two rejected
+     - results, completions and lookup events of the model
+   * - ``cover``
+     - ``OpcodeOutputsTest``
+     - every opcode, a lone OVF_MASK and an undefined opcode completing in ring order while both
+       outputs are free, while lane 0's is stalled and while both are stalled
+     - six hits waiting in each lane, the commands, then the stall released after 400 cycles
+     - model
+   * - ``cover``
+     - ``CompletionFullTest``
+     - the fetch stopping on a full completion buffer behind a held fence, with no completion written
+       meanwhile, and no completion written into a full completion ring
+     - lane 0's output stalled with hits in flight, a FENCE and 152 NOPs, then 296 NOPs with
+       ``CPL_HEAD`` held
+     - model
+   * - ``cover``
+     - ``EccMatrixTest``
+     - the read-back, lookup and scrub events of a single and a double error in the root, a level-1
+       node, a leaf slot and an overflow entry, and the read-back and statistics events of a counter
+       row of each class
+     - each error planted by injection, read back in lane 0, read by one key in lane 1, scrubbed with
+       ``SCRUB_PERIOD`` 1, then rewritten clean
+     - log locations of the interface specification
    * - ``update``, ``top_full``
      - ``BatchTooLongTest``
      - OK for a batch of exactly the largest size, for one closed by a NOP and for one-token batches
@@ -1402,60 +1465,181 @@ Cover points
 ------------
 
 The top-level testbench samples these points with cocotb-coverage and writes them to a YAML file at the
-end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` names).
+end of each test (``coverage_top.yml``, or the file that ``ERY_COVERAGE_FILE`` names). The points are
+defined in ``dv/tb/coverage_points.py``. Results, completions, batches and error log locations are
+sampled from what the testbench sees at the ports and from the model. Only the full states and the
+maintenance grants are sampled from ports of internal units (the token and mask FIFOs' ``push_ready``,
+the completion writer's ``cpl_credit``, the read-back unit's ``read_req_ready``, each admission unit's
+scrub and gap handshakes with ``phase_o`` and ``gap_bank``, and each lane's scrub events and
+``scrub_corrected``), found by their port names below the top. A cross is written ``a × b``, and its
+bins are every pair of the two points' bins. Each cross is built from points of its own (such as
+``top.lane.lane`` and ``top.lane.status``), which are exported too and whose bins the cross covers.
+Command statuses are the model's, which the host driver has checked against every completion, except
+COUNT_ERROR, which the model does not give and ``CounterSaturationTest`` samples once it has checked it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 44 26
+   :widths: 24 36 20 20
 
    * - Cover point
      - Bins
      - Sampled at
+     - Hit by
    * - ``top.result.status``
      - 0 miss, 1 hit, 2 error
      - every result
+     - every top-level suite
    * - ``top.result.cause``
      - 0, 1, 2 and 3
      - every result
+     - ``top``, ``overflow_top``, ``cover`` (``EccMatrixTest``)
    * - ``top.result.latency_checked``
      - true when no output stall fell in the key's flight, false otherwise
      - every result
+     - ``top``, ``update``, ``stats_top``, ``readback``, ``overflow_top``, ``cover``
+   * - ``top.lane.status_by_lane``
+     - lane (0, 1) × status (0, 1, 2)
+     - every result
+     - ``top``, ``update``, ``overflow_top``, ``cover``
+   * - ``top.lane.cause_by_lane``
+     - lane (0, 1) × cause (0 to 3)
+     - every result
+     - ``top``, ``update``, ``overflow_top`` (cause 3 in lane 0), ``cover``
    * - ``top.command.opcode``
      - 0x00 to 0x08, and other
      - every completion
+     - ``top`` (``RejectTest``), ``cover`` (``OpcodeOutputsTest``)
    * - ``top.command.status``
-     - 0x00 to 0x05, 0x07 to 0x0E and 0x11
+     - 0x00 to 0x05, 0x07 to 0x0E, 0x11 and 0x12
      - every completion
+     - ``top`` (0x04, 0x07, 0x08 and 0x0B only there), ``update``, ``overflow_top``, ``cover``
+       (0x12 in ``CounterSaturationTest``)
+   * - ``top.command.opcode_by_outputs``
+     - opcode (0x00 to 0x08, other) × outputs (free, one stalled, both stalled), the outputs taken as
+       stalled when their ``tready`` was low in a cycle from the command's submission to its completion
+       write
+     - every completion
+     - ``cover`` (``OpcodeOutputsTest``)
+   * - ``top.batch.length_by_lane``
+     - lane (0, 1) × batch length in tokens (1, 2, 3 to B−1, B the largest, and B+1 refused)
+     - the first result of the lane whose stamp is past the batch's last token, or for a refused batch
+       past the tokens issued before it
+     - ``update``, ``overflow_top``
    * - ``top.output.stall``
-     - 1, 7 and 200 cycles, and other
+     - 1, 7 and 200 cycles
      - every output stall a test sets
+     - ``top`` (``BackpressureTest``), ``update``, ``overflow_top``
    * - ``top.reset.phase``
      - traffic, first_cycle_key, first_cycle_cmd and first_cycle_reg
      - every reset a test applies, and the accesses in the first cycle after it
+     - ``top`` (``MidTrafficResetTest``), ``regs`` (``FirstCycleAccessTest``)
+   * - ``top.fence.outputs``
+     - free, one stalled, both stalled, between the fence's submission and its completion write
+     - every fence completion
+     - ``update``, ``readback``, ``cover`` (``OpcodeOutputsTest``)
+   * - ``top.full.state``
+     - token FIFO (``push_ready`` low), mask FIFO (``push_ready`` low), completion buffer
+       (``cpl_credit`` zero while the completion ring has room), completion ring (full as the host
+       sees it), export ring (full as the host sees it), read-back entries (``read_req_ready`` low) and
+       result credits (LAT+1 keys accepted and not yet answered in a lane)
+     - every cycle out of reset, until each bin is hit
+     - token FIFO in ``top``, ``update``, ``protect``, ``stats_top``; mask FIFO in ``overflow_top``;
+       export ring in ``stats_top``; read-back entries in ``top``, ``readback``; completion ring in
+       ``cover`` (``CompletionFullTest``); the others in most suites
+   * - ``top.ecc.found``
+     - table (root, node, leaf, overflow, counter) × class (single, double) × finder (lookup, scrub,
+       read-back, statistics), less the exclusions below
+     - every nonzero ``ELOG_LOC`` read
+     - ``cover`` (``EccMatrixTest``, every bin), ``protect``, ``readback``, ``overflow_top``
+   * - ``top.scrub.outcome``
+     - corrected (``scrub_corrected`` of a lane), cancelled (a scrub finding of a correctable tree row
+       with no correction within 4·LAT+32 cycles) and marked bad (a scrub event of an uncorrectable
+       overflow entry in the log)
+     - every cycle out of reset, and every ``ELOG_LOC`` read
+     - cancelled in ``protect``, marked bad in ``overflow_top`` and ``cover`` (``EccMatrixTest``),
+       corrected in most suites
+   * - ``top.maint.grant``
+     - kind (scrub, statistics gap) × parity (the slot's phase for a scrub, the bank for a gap)
+     - every grant of admission, until each bin is hit
+     - ``protect``, ``stats_top``, ``readback``
+   * - ``top.elog.state``
+     - full (16 entries held), dropped (a nonzero dropped count) and count saturated (``ELOG_COUNT``
+       0xFFFF)
+     - every ``ELOG_STATUS`` and ``ELOG_COUNT`` read
+     - ``protect`` (``ErrorLogFullTest``), ``cover`` (``ElogSaturationTest``, the only one to saturate)
+   * - ``top.irq.bit``
+     - bits 0 to 3 of ``IRQ_STATUS``
+     - every ``IRQ_STATUS`` read
+     - ``top``, ``readback``, ``cover``, and bit 3 in ``stats_top``
+   * - ``top.export.record``
+     - counts, and error
+     - every export record
+     - ``stats_top``, and error in ``cover`` (``CounterSaturationTest``)
+   * - ``top.move.double_hit``
+     - one index (a hit on a key that two or more rules or overflow entries match in the model), two
+       indices (a conflict result)
+     - every result checked against the model
+     - ``top``, ``update``, ``overflow_top``
+   * - ``top.map.swap_in_flight``
+     - lane 0, lane 1, for a tree-map token between two keys of the lane accepted with no slot between
+       them but the tokens'
+     - every result
+     - ``update``, ``readback``
+   * - ``top.leaf.split_under_keys``
+     - lane 0, lane 1, for a SPLIT_LEAF node token between two hits of the lane accepted with no slot
+       between them but the tokens', after a key in each of the four cycles before
+     - every result
+     - ``update``, ``readback``, and lane 0 in ``top``
+   * - ``top.flush.meets_sweep``
+     - true, when a record of the flow is written between a FLUSH's submission and its completion
+     - the end of each test
+     - ``stats_top``
    * - ``ext.scrub.outcome``
      - cancelled (a scrub finding without a correction), corrected
      - the end of each scrub race, and each correction that a ``protect`` test checks
+     - ``protect``
    * - ``ext.sweep.hits_in_both_lanes``
      - true, when both lanes accepted a key of the flow in seven cycles in eight before its record
      - the record of ``SweepHitTest``
-   * - ``top.fence.outputs``
-     - stalled when an output of either lane was stalled between the fence's submission and its
-       completion write, free otherwise
-     - every fence completion
+     - ``stats_top`` (``SweepHitTest``)
    * - ``read.table``
      - root, node, leaf, counter, map and overflow
      - the completion of every read
+     - ``readback``
    * - ``read.outcome``
      - ok and bus_error
      - the completion of every read
+     - ``readback``
    * - ``read.class``
      - 0, 1 and 2, from bits [1:0] of the read status word
      - the completion of every read
+     - ``readback``
 
-The read points are sampled in ``dv/tb/readback.py``, and the ``readback`` suite hits every one of their
-bins. The statuses BAD_SLOT, BAD_LANE and NOT_SUPPORTED cannot occur in the block, and COUNT_ERROR
-needs a counter row error that only the memory models can plant, which no top-level test samples. They
-have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
+Bins that no test can reach have no bin of their own, and the ``excluded`` section of each exported
+file lists them with their reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Cover point
+     - Bins
+     - Reason
+   * - ``top.command.status``
+     - 0x06 BAD_SLOT
+     - the slot field is no wider than the eight slots of a leaf row
+   * - ``top.command.status``
+     - 0x0F BAD_LANE
+     - the lane field of a READ is no wider than the two lanes
+   * - ``top.command.status``
+     - 0x10 NOT_SUPPORTED
+     - the complete block never returns it
+   * - ``top.ecc.found``
+     - counter × lookup, counter × scrub (both classes)
+     - a lookup reads no counter row, and the scrubber walks the lookup tables and never a counter bank
+   * - ``top.ecc.found``
+     - root, node, leaf and overflow × statistics (both classes)
+     - the statistics unit logs counter rows only
 
 Mutation testing
 ----------------

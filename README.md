@@ -138,9 +138,10 @@ layout has been run.
   third upset on an overflow entry marked bad plants it through the unit testbench.
 - Read-back tests can tell which lane answered a table read only where the two lanes' copies differ
   (`ReadLaneTest`). Counter reads are checked as the sum of both banks, because the split between the
-  banks follows cycle parity, and the last-hit times they return are not checked.
-- The register tests do not reach counter wrap or the saturation of `ELOG_COUNT` and of the dropped
-  count, and at full size they check reset values only.
+  banks follows cycle parity, and their last-hit times are checked against a window of the lane latency
+  after the last hit (`CounterReadTimeTest`), because the specification gives no exact cycle.
+- Counter wrap, the saturation of the flow counters, `ELOG_COUNT` and the dropped count are reached by
+  planting values near the limit through the memory models and the counter registers, not by traffic.
 - A flush completion waits for every export record issued before it opened, of any flow, and only one
   fence or flush is open at a time, so streams of delete and flush run far below the table-write rate
   (one flush per lane trip and record response).
