@@ -454,8 +454,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - every writable register, range and doorbell at the full ring sizes, read-only registers
        ignoring writes, both live masks after tree-map writes of all nine trees, lane and command
        counters
-     - pattern writes with read-back, two tree-map writes, a rejected FLUSH, keys at 0.5 per cycle
-       in both lanes
+     - pattern writes with read-back, two tree-map writes, a rule-slot write to a row past the leaf
+       rows, keys at 0.5 per cycle in both lanes
      - register table of the model, results and completions of the model
    * - ``cover``
      - ``CounterSaturationTest``

@@ -1,6 +1,6 @@
 import pyuvm
 
-from dv.model import flush, map_write, nop
+from dv.model import map_write, nop, slot_write
 from dv.model import regs as regmap
 from dv.tb.axil import RegAccess
 from dv.tb.reg_probes import RegsTest
@@ -109,7 +109,7 @@ class FullSizeRegisterUseTest(RegsTest):
         # all nine trees live, keys in both lanes and a rejected command
         await env.setup()
         full_mask = (1 << cfg.trees) - 1
-        env.submit([map_write(full_mask), nop(), flush(cfg.flows), map_write(cfg.reset_live_mask ^ 0x3)])
+        env.submit([map_write(full_mask), nop(), slot_write(0, cfg.leaf_rows, 0), map_write(cfg.reset_live_mask ^ 0x3)])
         await env.wait_commands()
         env.keys([], rate=0.5, miss_ratio=1.0)
         await bench.wait(400)
@@ -132,6 +132,7 @@ class FullSizeRegisterUseTest(RegsTest):
         problems += [f"{regmap.BY_OFFSET[offset].name} reads {got[offset]:#x}, expected {value:#x}"
                      for offset, value in expected.items() if got[offset] != value]
         bench.check(expected[regmap.lane_counter(0, "keys")] > 0, "no key was answered in lane 0")
+        bench.check(expected[regmap.CMD_ERRORS] == 1, "the model rejected no command")
         self.logger.info("measured: %s", {regmap.BY_OFFSET[offset].name: got[offset] for offset in expected})
         bench.check(not problems, f"{len(problems)} problems at the full size: " + "; ".join(problems[:10]))
         await env.check_final_stamp()
