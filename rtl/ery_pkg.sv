@@ -21,6 +21,7 @@ package ery_pkg;
 
   localparam int unsigned SIZE_FULL = 0;
   localparam int unsigned SIZE_REDUCED = 1;
+  localparam int unsigned SIZE_FORMAL = 2;
 
   localparam ery_cfg_t CFG_FULL = '{
       lanes: 2,
@@ -58,7 +59,28 @@ package ery_pkg;
       flop_ram_max_bits: 4096
   };
 
+  // the smallest sizes at which two batches, a fence and a flush meet in a token fifo, for proofs.
+  // every array is kept in flops.
+  localparam ery_cfg_t CFG_FORMAL = '{
+      lanes: 2,
+      trees: 2,
+      levels: 3,
+      level_rows_max: 8,
+      leaf_rows: 2,
+      leaf_slots: 8,
+      flows: 4,
+      ovf_entries: 1,
+      token_fifo_depth: 6,
+      max_batch: 2,
+      ovf_mask_fifo_depth: 2,
+      cpl_entries: 128,
+      cmd_buf_entries: 8,
+      read_entries: 1,
+      flop_ram_max_bits: 1048576
+  };
+
   function automatic ery_cfg_t cfg_of(int unsigned size);
+    if (size == SIZE_FORMAL) return CFG_FORMAL;
     return (size == SIZE_REDUCED) ? CFG_REDUCED : CFG_FULL;
   endfunction
 
