@@ -74,11 +74,11 @@ module ery_fifo #(
   end
 
   push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && full))
   else $error("ery_fifo: push while full");
 
   pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty))
   else $error("ery_fifo: pop while empty");
 
 endmodule

@@ -200,11 +200,11 @@ module ery_ram_2p #(
 
   // assertions
   wr_addr_in_range :
-  assert property (@(posedge clk) wr_en |-> wr_in_range)
+  assert property (@(posedge clk) !wr_en || wr_in_range)
   else $error("ery_ram_2p: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   rd_addr_in_range :
-  assert property (@(posedge clk) rd_en |-> rd_in_range)
+  assert property (@(posedge clk) !rd_en || rd_in_range)
   else $error("ery_ram_2p: read address %0d outside depth %0d", rd_addr, DEPTH);
 
 endmodule

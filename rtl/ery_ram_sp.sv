@@ -344,7 +344,7 @@ module ery_ram_sp #(
 
   // assertions
   addr_in_range :
-  assert property (@(posedge clk) en |-> in_range)
+  assert property (@(posedge clk) !en || in_range)
   else $error("ery_ram_sp: address %0d outside depth %0d", addr, DEPTH);
 
 endmodule
