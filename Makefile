@@ -26,7 +26,7 @@ SLANG_WAIVERS := rtl/ery_pce.slang
 .PHONY: help lint elab test mutants model synth clean filelist
 
 help:
-	@echo "targets: lint elab test mutants model synth clean"
+	@echo "targets: lint elab test formal mutants model synth clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator
@@ -34,6 +34,9 @@ include tools/flow.mk
 
 # cocotb suites
 include dv/sim.mk
+
+# proofs
+include dv/formal/formal.mk
 
 # every listed file exists and every RTL file is listed
 filelist:
