@@ -130,6 +130,10 @@ read_back_TOPLEVEL := ery_read_back_tb
 read_back_PARAMS := SIZE=1
 read_back_SOURCES := dv/unit/ery_read_back_tb.sv
 
+# concurrent forms of the proved properties, bound into every suite
+SVA_BINDS := $(sort $(wildcard dv/formal/*_sva.sv))
+$(foreach suite,$(SUITES),$(eval $(suite)_SOURCES += $(SVA_BINDS)))
+
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
 SIM_DIR := $(abspath $(BUILD))/test/$(SIM)
