@@ -211,6 +211,15 @@ module ery_axi_wr_arb_props #(
     end
   end
 
+  // reachability, for the cover run: data of two clients' bursts one behind the other, while an
+  // address runs ahead
+  always_comb begin
+    if (rst_n) begin
+      bursts_of_two_clients :
+      cover (follow_valid && lead_count_q == 3'd2 && w_mid_q == 1'b0 && outstanding_q[2] != '0);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       // the data bursts leave in the order of their addresses

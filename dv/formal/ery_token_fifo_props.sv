@@ -144,6 +144,25 @@ module ery_token_fifo_props #(
     end
   end
 
+  // reachability, for the cover run: the last token of a batch leaves the lagging lane after a
+  // rollback, while the other lane has already passed it
+  logic rolled_back_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rolled_back_q <= 1'b0;
+    end else if (rollback && (pending_q != '0 || push_valid)) begin
+      rolled_back_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      lagging_lane_passes_batch :
+      cover (rolled_back_q && pop[0] && head[0].watch && watch_pos_q == 1 && out_q[LANES-1]);
+    end
+  end
+
   // every token leaves each lane in commit order, with the length of its batch on the first
   // token of the batch and zero on the others, and nothing uncommitted or rolled back leaves.
   // once a batch has started to leave, its next token waits at the head, and a head that is not
