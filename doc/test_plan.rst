@@ -1478,6 +1478,78 @@ Models and proofs
 
 The Murphi models of the token protocol, the statistics pipeline and the overflow table
 (``dv/murphi/ovf_protocol.m``), and what they leave out, are described in the interface specification
-under Protocol models. ``make model`` runs them. Formal proofs of batch atomicity at two trees and depth
-three and of the counter invariant are planned. Batches and the flow counters are both in this build, and
-neither proof waits for the design.
+under Protocol models. ``make model`` runs them.
+
+``make formal`` proves the properties below with SymbiYosys at the formal size (``SIZE=2``): two trees
+of depth three, two leaf rows, four flows, one overflow entry, a largest batch of two tokens, a mask FIFO
+of two and a token FIFO of six, so that two batches, a fence and a flush fit in it together. The
+formal size raises the flop limit of the RAM wrappers, so every array is held in the wrappers' flop
+model. Each proof is a harness ``dv/formal/<unit>_props.sv`` with its ``<unit>.sby``. The harness
+instantiates the unit, drives its inputs freely within the stated assumptions, and states each property
+as an immediate assertion. It also states the invariants that make the properties inductive, and these
+are proved with them. Every proof is unbounded: the write arbiter by PDR, the others by k-induction
+with the yices or bitwuzla solver (the depth column gives k). Reset is applied in the first cycle
+only. Each harness also has a cover run (``<unit>_cover.sby``, 24 or 30 cycles from reset) that must
+reach a stated scene, such as the last token of a batch leaving the lagging lane after a rollback, so
+that no proof can pass on assumptions that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not
+PASS, and a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts
+as failed.
+
+The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
+checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 10 40
+
+   * - Proof
+     - Property
+     - Depth
+     - Free inputs and what is left out
+   * - ``ery_token_fifo``
+     - Both lanes' token FIFOs, fed by one push, commit and rollback, give out the committed tokens in
+       commit order, whatever the drift between their pops. A token of a rolled-back or uncommitted
+       batch never leaves. The first token of a batch carries the batch length and the others zero,
+       the rest of a started batch waits at the head, and a head stays until it is popped.
+       The order is proved for one symbolic watched token, which stands for every token.
+     - k = 2
+     - Push, token data, commit, rollback and the pops of each lane are free. Assumed from the parser:
+       a push only when both FIFOs have space, never commit and rollback together, and at most the
+       largest batch uncommitted. Reset in mid-run is left out.
+   * - ``ery_admit``
+     - Between the first and the last token of a batch every slot that enters the lane is a token of
+       that batch, so no key, scrub or bubble enters in between. Every popped token enters the lane.
+       The result credit count plus the results in flight always equals the loop length, so it never
+       goes below zero or above the loop, and a key never takes a credit that is not there.
+     - k = 4
+     - Keys, result credit returns, token and maintenance shares, scrub and statistics gap requests
+       and the token FIFO's head are free. The head follows the FIFO's proved behaviour: the rest of
+       a batch waits at the head, only the first token carries the length, and a head stays until
+       popped. Credits return only for keys taken, shares are at least two, and initialization stays
+       done once done.
+   * - ``ery_stats``
+     - For a symbolic flow, its hits equal the counts of the flow in both banks plus every count that
+       a clear (sweep, flush or a hit that takes a flush's clear) has returned. Each hit writes the
+       count it found plus one and each clear returns exactly the count before it, in the unit's own
+       order of operations, so no increment is lost against a clear and none is counted twice. The
+       sweep response and the flush response (sum of both banks) carry those counts. The packet
+       count is followed at full width, with saturation.
+     - k = 2
+     - Hits, flushes, counter reads and sweep requests are free, on any flow and in any phase. A
+       flush is opened only while none is open and only for the watched flow (the flow is free, so
+       every flow is covered, but two flushes of different flows never meet). Lengths and the time
+       stamp are zero, so byte counts and last-hit times are not checked. No ECC error is planted.
+   * - ``ery_axi_wr_arb``
+     - The data bursts leave in the order of their addresses and are never more than two bursts
+       apart from them, every beat of a burst comes from one client, and every write response goes
+       to the client that owns its id and to no other.
+     - PDR
+     - Client addresses, data beats and last flags, response ready, the subordinate's ready signals
+       and its responses are free. Clients hold valid until taken, and the subordinate answers only
+       bursts whose address it took.
+
+The third part of batch atomicity, that a key's result equals the answer of the tables either before
+every write of a batch or after all of them, is not proved. The harness would follow the lane pipeline
+with a shadow of one row and one slot, and it has not been written. The completion writer's ring order,
+the bound on fence completion and the merger's side of the result credits are also not proved. The
+top-level scoreboard checks all of them in simulation.
