@@ -3,22 +3,22 @@ module ery_admit_props #(
     localparam int unsigned TUSER_W = ery_pkg::LEN_W + ery_pkg::TAG_W,
     localparam int unsigned BATCH_LEN_W = ery_pkg::BATCH_LEN_W
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    tok_valid,
-    input logic      [BATCH_LEN_W-1:0] tok_batch_len,
-    input logic                    s_key_tvalid,
-    input ery_pkg::key_t           s_key_tdata,
-    input logic      [TUSER_W-1:0] s_key_tuser,
-    input logic                    res_credit_return,
-    input logic      [        7:0] token_share,
-    input logic      [        7:0] maint_share,
-    input logic                    tables_init_done,
-    input logic                    scrub_valid,
-    input logic                    scrub_urgent,
-    input ery_pkg::slot_t          scrub_slot,
-    input logic                    gap_req,
-    input logic                    gap_bank
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             tok_valid,
+    input logic           [BATCH_LEN_W-1:0] tok_batch_len,
+    input logic                             s_key_tvalid,
+    input ery_pkg::key_t                    s_key_tdata,
+    input logic           [    TUSER_W-1:0] s_key_tuser,
+    input logic                             res_credit_return,
+    input logic           [            7:0] token_share,
+    input logic           [            7:0] maint_share,
+    input logic                             tables_init_done,
+    input logic                             scrub_valid,
+    input logic                             scrub_urgent,
+    input ery_pkg::slot_t                   scrub_slot,
+    input logic                             gap_req,
+    input logic                             gap_bank
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -83,12 +83,12 @@ module ery_admit_props #(
   // head behind its first token, which alone carries the length, and a head stays until popped),
   // results that return only the credits that keys took, legal share registers, and tables that
   // stay initialized
-  logic [BATCH_LEN_W-1:0] source_left_q;
-  logic                   head_held_q;
-  token_t                 head_last_q;
-  logic [   CREDIT_W-1:0] results_q;
-  logic                   accept;
-  logic                   init_seen_q;
+  logic   [BATCH_LEN_W-1:0] source_left_q;
+  logic                     head_held_q;
+  token_t                   head_last_q;
+  logic   [   CREDIT_W-1:0] results_q;
+  logic                     accept;
+  logic                     init_seen_q;
 
   assign accept = s_key_tvalid && s_key_tready;
 
@@ -125,11 +125,11 @@ module ery_admit_props #(
 
   // tokens in the lane's slots: after the first token of a batch, the next slots up to its last
   // token are that batch's tokens
-  logic                   token_out;
-  token_t                 token_at_out;
-  logic [BATCH_LEN_W-1:0] slot_left_q;
-  logic [           31:0] popped_q;
-  logic [           31:0] entered_q;
+  logic                     token_out;
+  token_t                   token_at_out;
+  logic   [BATCH_LEN_W-1:0] slot_left_q;
+  logic   [           31:0] popped_q;
+  logic   [           31:0] entered_q;
 
   assign token_out = (slot_out.kind == ery_pkg::SLOT_TOKEN);
   assign token_at_out = token_t'(slot_out.payload[BATCH_LEN_W-1:0]);
@@ -157,35 +157,30 @@ module ery_admit_props #(
       assert (slot_left_q == '0 || (token_out && token_at_out.batch_len == '0));
 
       // a token is popped only from a valid head, and every popped token enters the lane
-      pop_only_valid :
-      assert (!tok_pop || tok_valid);
+      pop_only_valid : assert (!tok_pop || tok_valid);
 
-      tokens_enter :
-      assert (popped_q - entered_q <= 32'd2);
+      tokens_enter : assert (popped_q - entered_q <= 32'd2);
 
       // the result credits stay within the loop and a key never takes one that is not there
-      result_credit_bounded :
-      assert (32'(u_admit.result_credit_q) + 32'(results_q) == CREDITS);
+      result_credit_bounded : assert (32'(u_admit.result_credit_q) + 32'(results_q) == CREDITS);
 
-      key_takes_a_credit :
-      assert (!accept || u_admit.result_credit_q != '0);
+      key_takes_a_credit : assert (!accept || u_admit.result_credit_q != '0);
     end
   end
 
   // reachability of a batch in the lane beside keys, for the cover run
   always_comb begin
     if (rst_n) begin
-      batch_between_keys :
-      cover (slot_left_q != '0 && u_admit.in_key_q && results_q != '0);
+      batch_between_keys : cover (slot_left_q != '0 && u_admit.in_key_q && results_q != '0);
     end
   end
 
   // invariants that make the properties inductive: the run of reserved slots matches the batch
   // being popped, and the tokens between the fifo and the slot output continue the batch that
   // the slot output has started
-  token_t                 token_in;
-  logic [BATCH_LEN_W-1:0] run_left;
-  logic [           31:0] after_out;
+  token_t                   token_in;
+  logic   [BATCH_LEN_W-1:0] run_left;
+  logic   [           31:0] after_out;
 
   assign token_in = token_t'(u_admit.in_payload_q[BATCH_LEN_W-1:0]);
   assign run_left = u_admit.run_left_q;

@@ -9,9 +9,9 @@ module ery_admit_sva #(
 
   localparam int unsigned BATCH_LEN_W = ery_pkg::BATCH_LEN_W;
 
-  logic                   token_out;
-  token_t                 token;
-  logic [BATCH_LEN_W-1:0] left_q;
+  logic                     token_out;
+  token_t                   token;
+  logic   [BATCH_LEN_W-1:0] left_q;
 
   assign token_out = (slot_out.kind == ery_pkg::SLOT_TOKEN);
   assign token = token_t'(slot_out.payload[$bits(token_t)-1:0]);

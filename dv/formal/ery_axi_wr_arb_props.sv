@@ -147,13 +147,13 @@ module ery_axi_wr_arb_props #(
 
   // order of bursts on the address and data channels: the channel that runs ahead queues the
   // clients of its bursts, and the other one must follow them in that order
-  logic                      lead_w_q;
-  logic [         2:0]       lead_count_q;
-  logic [ INDEX_W-1:0]       lead_q        [LEAD_MAX];
-  logic                      aw_take;
-  logic                      w_end;
-  logic                      w_mid_q;
-  logic [ INDEX_W-1:0]       w_client_q;
+  logic               lead_w_q;
+  logic [        2:0] lead_count_q;
+  logic [INDEX_W-1:0] lead_q       [LEAD_MAX];
+  logic               aw_take;
+  logic               w_end;
+  logic               w_mid_q;
+  logic [INDEX_W-1:0] w_client_q;
 
   assign aw_take = m_awvalid && m_awready;
   assign w_end   = m_wvalid && m_wready && m_w.last;
@@ -206,7 +206,7 @@ module ery_axi_wr_arb_props #(
       follow_client = m_w.client;
       follow = m_aw.client;
     end else if (lead_count_q != '0 && ((aw_take && lead_w_q) || (w_end && !lead_w_q))) begin
-      follow_valid = 1'b1;
+      follow_valid  = 1'b1;
       follow_client = lead_w_q ? m_aw.client : m_w.client;
     end
   end
@@ -223,23 +223,19 @@ module ery_axi_wr_arb_props #(
   always_comb begin
     if (rst_n) begin
       // the data bursts leave in the order of their addresses
-      data_in_address_order :
-      assert (!follow_valid || follow_client == follow);
+      data_in_address_order : assert (!follow_valid || follow_client == follow);
 
       // the two channels are never more than two bursts apart
-      channels_close :
-      assert (lead_count_q < 3'd3);
+      channels_close : assert (lead_count_q < 3'd3);
 
       // every beat of a burst comes from the client of its first beat
       burst_from_one_client :
       assert (!(m_wvalid && m_wready && w_mid_q) || m_w.client == w_client_q);
 
       // a response goes to the client that owns its id, and only to that one
-      response_to_its_client :
-      assert (!(m_bvalid && m_bready) || client_bvalid == b_id_match);
+      response_to_its_client : assert (!(m_bvalid && m_bready) || client_bvalid == b_id_match);
 
-      response_always_taken :
-      assert (!m_bvalid || m_bready || !started_q);
+      response_always_taken : assert (!m_bvalid || m_bready || !started_q);
     end
   end
 

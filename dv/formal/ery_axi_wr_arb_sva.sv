@@ -19,8 +19,8 @@ module ery_axi_wr_arb_sva #(
   // the id of the client whose beat is in the data register, and the ids of the address and data
   // bursts in the order they leave, paired oldest first
   logic [ID_W-1:0] w_id_q;
-  logic [ID_W-1:0] aw_ids [$];
-  logic [ID_W-1:0] w_ids  [$];
+  logic [ID_W-1:0] aw_ids       [$];
+  logic [ID_W-1:0] w_ids        [$];
   logic            pair_valid_q;
   logic [ID_W-1:0] pair_aw_q;
   logic [ID_W-1:0] pair_w_q;

@@ -1,12 +1,12 @@
 [options]
-mode prove
-depth 2
+mode bmc
+depth 20
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
-read_slang --top ery_stats_props ery_pkg.sv ery_ram_sp.sv ery_secded_enc.sv ery_secded_dec.sv ery_stats.sv ery_stats_props.sv
+read_slang -G INVARIANTS=0 --top ery_stats_props ery_pkg.sv ery_ram_sp.sv ery_secded_enc.sv ery_secded_dec.sv ery_stats.sv ery_stats_props.sv
 prep -top ery_stats_props
 
 [files]

@@ -3,14 +3,14 @@ module ery_stats_props #(
     parameter bit INVARIANTS = 1'b1,
     localparam int unsigned FLOW_W = ery_pkg::FLOW_W
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        phase_start,
-    input logic               [  31:0] timestamp,
-    input ery_pkg::stats_op_t          stats_op,
-    input logic                        sweep_req_valid,
-    input ery_pkg::sweep_req_t         sweep_req,
-    input logic               [FLOW_W-1:0] watch_flow
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             phase_start,
+    input logic                [      31:0] timestamp,
+    input ery_pkg::stats_op_t               stats_op,
+    input logic                             sweep_req_valid,
+    input ery_pkg::sweep_req_t              sweep_req,
+    input logic                [FLOW_W-1:0] watch_flow
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -19,21 +19,21 @@ module ery_stats_props #(
   localparam logic ARRIVAL_FLIP = 1'(ery_pkg::stats_delay(CFG));
   localparam int unsigned STAGES = 5;
 
-  logic                   phase_q;
-  logic                   init_done;
-  logic                   sweep_req_ready;
-  logic                   sweep_rsp_valid;
-  ery_pkg::sweep_rsp_t    sweep_rsp;
-  logic                   flush_busy;
-  logic      [FLOW_W-1:0] flush_flow;
-  logic                   flush_gap_req;
-  logic                   flush_gap_bank;
-  logic                   flush_rsp_valid;
-  ery_pkg::flush_counts_t flush_rsp;
-  logic                   err_valid;
-  ery_pkg::elog_loc_t     err_loc;
-  logic                   counter_read_valid;
-  ery_pkg::counter_read_t counter_read;
+  logic                                phase_q;
+  logic                                init_done;
+  logic                                sweep_req_ready;
+  logic                                sweep_rsp_valid;
+  ery_pkg::sweep_rsp_t                 sweep_rsp;
+  logic                                flush_busy;
+  logic                   [FLOW_W-1:0] flush_flow;
+  logic                                flush_gap_req;
+  logic                                flush_gap_bank;
+  logic                                flush_rsp_valid;
+  ery_pkg::flush_counts_t              flush_rsp;
+  logic                                err_valid;
+  ery_pkg::elog_loc_t                  err_loc;
+  logic                                counter_read_valid;
+  ery_pkg::counter_read_t              counter_read;
 
   ery_stats #(
       .CFG (CFG),
@@ -84,15 +84,15 @@ module ery_stats_props #(
 
   // environment: operations result initialization on flows in range, one flush open at a time,
   // counter reads within the read entries, and sweep requests held until taken or withdrawn
-  logic                   flush_open_q;
-  logic                   read_open_q;
-  logic                   sweep_wait_q;
-  ery_pkg::sweep_req_t    sweep_held_q;
-  logic                   flow_first_q;
-  logic      [FLOW_W-1:0] flow_held_q;
-  logic                   hit;
-  logic                   flush;
-  logic                   read;
+  logic                             flush_open_q;
+  logic                             read_open_q;
+  logic                             sweep_wait_q;
+  ery_pkg::sweep_req_t              sweep_held_q;
+  logic                             flow_first_q;
+  logic                [FLOW_W-1:0] flow_held_q;
+  logic                             hit;
+  logic                             flush;
+  logic                             read;
 
   assign hit   = stats_op.valid && !stats_op.read && !stats_op.flush;
   assign flush = stats_op.valid && !stats_op.read && stats_op.flush;
@@ -152,8 +152,10 @@ module ery_stats_props #(
     if (add && clear) begin
       result = '{error: 1'b0, packets: 32'd1};
     end else if (add) begin
-      result = (prior.packets == '1) ? '{error: 1'b1, packets: '1}
-          : '{error: prior.error, packets: prior.packets + 1'b1};
+      result = (prior.packets == '1) ?
+      '{error: 1'b1, packets: '1}
+      :
+      '{error: prior.error, packets: prior.packets + 1'b1};
     end else if (clear) begin
       result = '0;
     end
@@ -165,17 +167,17 @@ module ery_stats_props #(
   endfunction
 
   // the operation that the unit takes in this cycle, in its own order
-    logic               op_valid;
-  logic               op_bank;
-  logic               op_add;
-  logic               op_clear;
-  logic               op_here;
-  model_t             count_q      [BANKS];
-  model_t             count_before;
-  model_t             count_after;
-  logic        [35:0] hits_q;
-  logic        [35:0] returned_q;
-  logic               saturated_q;
+  logic          op_valid;
+  logic          op_bank;
+  logic          op_add;
+  logic          op_clear;
+  logic          op_here;
+  model_t        count_q      [BANKS];
+  model_t        count_before;
+  model_t        count_after;
+  logic   [35:0] hits_q;
+  logic   [35:0] returned_q;
+  logic          saturated_q;
 
   assign op_valid = u_stats.op_next.valid;
   assign op_bank = u_stats.op_next.bank;
@@ -187,8 +189,8 @@ module ery_stats_props #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q[0] <= '0;
-      count_q[1] <= '0;
+      count_q[0]  <= '0;
+      count_q[1]  <= '0;
       hits_q      <= '0;
       returned_q  <= '0;
       saturated_q <= 1'b0;
@@ -216,8 +218,8 @@ module ery_stats_props #(
   logic   [PIPE-1:0] bank_q;
   logic   [PIPE-1:0] add_q;
   logic   [PIPE-1:0] clear_q;
-  model_t            before_q [PIPE];
-  model_t            after_q  [PIPE];
+  model_t            before_q[PIPE];
+  model_t            after_q [PIPE];
   logic   [PIPE-1:0] writes;
 
   assign writes = here_q & (add_q | clear_q);
@@ -299,8 +301,7 @@ module ery_stats_props #(
       sweep_returns_two :
       cover (sweep_rsp_valid && sweep_rsp.flow == watch_flow && sweep_rsp.counts.packets == 32'd2);
 
-      flush_returns_two :
-      cover (flush_rsp_valid && flush_rsp.packets == 32'd2);
+      flush_returns_two : cover (flush_rsp_valid && flush_rsp.packets == 32'd2);
     end
   end
 
@@ -308,8 +309,7 @@ module ery_stats_props #(
   always_comb begin
     if (rst_n) begin
       // every hit of the flow enters the unit's order in its own cycle
-      hit_taken :
-      assert (!hit || (op_valid && op_add && u_stats.op_next.flow == stats_op.flow));
+      hit_taken : assert (!hit || (op_valid && op_add && u_stats.op_next.flow == stats_op.flow));
 
       // conservation: the hits equal the counts in the banks plus every count a clear took, until
       // a count saturates and from then on marks its row with the error bit
@@ -317,17 +317,18 @@ module ery_stats_props #(
       assert (saturated_q
           || hits_q == 36'(count_q[0].packets) + 36'(count_q[1].packets) + returned_q);
 
-      no_error_before_saturation :
-      assert (saturated_q || (!count_q[0].error && !count_q[1].error));
+      no_error_before_saturation : assert (saturated_q || (!count_q[0].error && !count_q[1].error));
 
       // a hit writes its count plus one, and a clear takes exactly the count prior it
       hit_writes_count :
-      assert (!(carry_here && u_stats.op_carry_q.add)
-          || row_model(u_stats.new_counts) == after_q[4]);
+      assert (!(carry_here && u_stats.op_carry_q.add) || row_model(
+          u_stats.new_counts
+      ) == after_q[4]);
 
       clear_returns_count :
-      assert (!(carry_here && u_stats.op_carry_q.clear)
-          || row_model(u_stats.returned_q) == before_q[4]);
+      assert (!(carry_here && u_stats.op_carry_q.clear) || row_model(
+          u_stats.returned_q
+      ) == before_q[4]);
 
       // the sweep response and the flush response carry those counts
       sweep_response_count :
@@ -346,9 +347,9 @@ module ery_stats_props #(
 
   typedef logic [COUNTER_CW_W-1:0] codeword_t;
 
-  codeword_t stored      [BANKS];
-  codeword_t stored_code [BANKS];
-  codeword_t read_code   [BANKS];
+  codeword_t stored     [BANKS];
+  codeword_t stored_code[BANKS];
+  codeword_t read_code  [BANKS];
   codeword_t check_code;
   codeword_t write_code;
   logic      phase_bank;
@@ -405,12 +406,12 @@ module ery_stats_props #(
     return value;
   endfunction
 
-  ery_pkg::stats_counts_t codeword_counts;
-  ery_pkg::stats_counts_t read_counts;
-  ery_pkg::stats_counts_t rdata_counts [BANKS];
-  codeword_t              rdata        [BANKS];
-  logic [PIPE-1:0] chain_ok;
-  logic [     4:0] flush_ops;
+  ery_pkg::stats_counts_t            codeword_counts;
+  ery_pkg::stats_counts_t            read_counts;
+  ery_pkg::stats_counts_t            rdata_counts    [BANKS];
+  codeword_t                         rdata           [BANKS];
+  logic                   [PIPE-1:0] chain_ok;
+  logic                   [     4:0] flush_ops;
 
   assign codeword_counts = ery_pkg::stats_counts_t'(u_stats.codeword_q[COUNTER_W-1:0]);
   assign read_counts = u_stats.read_counts_q;
@@ -432,8 +433,8 @@ module ery_stats_props #(
           found = 1'b1;
         end
       end
-      chain_ok[s] = !here_q[s] || (after_q[s] == model_after(before_q[s], add_q[s], clear_q[s])
-          && bank_q[s] == stage_bank(s) && after_q[s] == next_before);
+      chain_ok[s] = !here_q[s] || (after_q[s] == model_after(before_q[s], add_q[s], clear_q[s]) &&
+                                   bank_q[s] == stage_bank(s) && after_q[s] == next_before);
     end
   end
 
@@ -475,17 +476,25 @@ module ery_stats_props #(
             && (!writes[7] || u_stats.written_q[1].bank == bank_q[7]));
 
         stage_banks :
-        assert ((!u_stats.op_read_q.valid || u_stats.op_read_q.bank == stage_bank(0))
-            && (!u_stats.op_capture_q.valid || u_stats.op_capture_q.bank == stage_bank(1))
-            && (!u_stats.op_check_q.valid || u_stats.op_check_q.bank == stage_bank(2))
-            && (!u_stats.op_add_q.valid || u_stats.op_add_q.bank == stage_bank(3))
-            && (!u_stats.op_carry_q.valid || u_stats.op_carry_q.bank == stage_bank(4))
-            && (!u_stats.write_valid_q || u_stats.write_q.bank == stage_bank(5))
-            && (!u_stats.written_valid_q[0] || u_stats.written_q[0].bank == stage_bank(6))
-            && (!u_stats.written_valid_q[1] || u_stats.written_q[1].bank == stage_bank(7)));
+        assert ((!u_stats.op_read_q.valid || u_stats.op_read_q.bank == stage_bank(
+            0
+        )) && (!u_stats.op_capture_q.valid || u_stats.op_capture_q.bank == stage_bank(
+            1
+        )) && (!u_stats.op_check_q.valid || u_stats.op_check_q.bank == stage_bank(
+            2
+        )) && (!u_stats.op_add_q.valid || u_stats.op_add_q.bank == stage_bank(
+            3
+        )) && (!u_stats.op_carry_q.valid || u_stats.op_carry_q.bank == stage_bank(
+            4
+        )) && (!u_stats.write_valid_q || u_stats.write_q.bank == stage_bank(
+            5
+        )) && (!u_stats.written_valid_q[0] || u_stats.written_q[0].bank == stage_bank(
+            6
+        )) && (!u_stats.written_valid_q[1] || u_stats.written_q[1].bank == stage_bank(
+            7
+        )));
 
-        model_chain :
-        assert (chain_ok == '1);
+        model_chain : assert (chain_ok == '1);
 
         stage_kinds :
         assert ((!u_stats.op_read_q.flush || u_stats.op_read_q.clear)
@@ -525,8 +534,15 @@ module ery_stats_props #(
 
         rows_stored :
         assert (!u_stats.init_done_q || (stored[0] == stored_code[0] && stored[1] == stored_code[1]
-            && row_model(ery_pkg::stats_counts_t'(stored[0][COUNTER_W-1:0])) == seen_from(5, 1'b0)
-            && row_model(ery_pkg::stats_counts_t'(stored[1][COUNTER_W-1:0])) == seen_from(5, 1'b1)));
+            && row_model(
+            ery_pkg::stats_counts_t'(stored[0][COUNTER_W-1:0])
+        ) == seen_from(
+            5, 1'b0
+        ) && row_model(
+            ery_pkg::stats_counts_t'(stored[1][COUNTER_W-1:0])
+        ) == seen_from(
+            5, 1'b1
+        )));
 
         before_init :
         assert (u_stats.init_done_q || (count_q[0] == '0 && count_q[1] == '0 && here_q == '0
@@ -534,27 +550,42 @@ module ery_stats_props #(
             || (stored[0] == '0 && stored[1] == '0))));
 
         read_data :
-        assert (!here_q[1] || (rdata[bank_q[1]] == read_code[bank_q[1]] && row_model(rdata_counts[bank_q[1]]) == seen_from(5, bank_q[1])));
+        assert (!here_q[1] || (rdata[bank_q[1]] == read_code[bank_q[1]] && row_model(
+            rdata_counts[bank_q[1]]
+        ) == seen_from(
+            5, bank_q[1]
+        )));
 
         captured_data :
-        assert (!here_q[2] || (u_stats.codeword_q == check_code
-            && row_model(codeword_counts) == seen_from(6, bank_q[2])));
+        assert (!here_q[2] || (u_stats.codeword_q == check_code && row_model(
+            codeword_counts
+        ) == seen_from(
+            6, bank_q[2]
+        )));
 
         checked_data :
-        assert (!here_q[3] || (!u_stats.single_q && !u_stats.double_q
-            && row_model(read_counts) == seen_from(7, bank_q[3])
-            && u_stats.near_q == writes[5] && u_stats.far_q == writes[7]));
+        assert (!here_q[3] || (!u_stats.single_q && !u_stats.double_q && row_model(
+            read_counts
+        ) == seen_from(
+            7, bank_q[3]
+        ) && u_stats.near_q == writes[5] && u_stats.far_q == writes[7]));
 
         add_data :
-        assert (!here_q[4] || (row_model(u_stats.returned_q) == before_q[4]
-            && u_stats.packets_sum_q == {1'b0, (clear_q[4] ? 32'd0 : before_q[4].packets)} + 1'b1
-            && u_stats.poison_q == (!clear_q[4] && before_q[4].error) && !u_stats.low_sum_q[32]));
+        assert (!here_q[4] || (row_model(
+            u_stats.returned_q
+        ) == before_q[4] &&
+            u_stats.packets_sum_q == {1'b0, (clear_q[4] ? 32'd0 : before_q[4].packets)} + 1'b1 &&
+            u_stats.poison_q == (!clear_q[4] && before_q[4].error) && !u_stats.low_sum_q[32]));
 
         write_data :
-        assert ((!writes[5] || (row_model(u_stats.write_q.counts) == after_q[5]
-            && u_stats.write_check_q == write_code[COUNTER_CW_W-1:COUNTER_W]))
-            && (!writes[6] || row_model(u_stats.written_q[0].counts) == after_q[6])
-            && (!writes[7] || row_model(u_stats.written_q[1].counts) == after_q[7]));
+        assert ((!writes[5] || (row_model(
+            u_stats.write_q.counts
+        ) == after_q[5] && u_stats.write_check_q == write_code[COUNTER_CW_W-1:COUNTER_W])) &&
+            (!writes[6] || row_model(
+            u_stats.written_q[0].counts
+        ) == after_q[6]) && (!writes[7] || row_model(
+            u_stats.written_q[1].counts
+        ) == after_q[7]));
 
         flush_flow_state :
         assert ((u_stats.flush_busy_q == flush_open_q)

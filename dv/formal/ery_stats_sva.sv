@@ -4,23 +4,23 @@ module ery_stats_sva #(
     parameter type sweep_rsp_t = ery_pkg::sweep_rsp_t,
     localparam int unsigned FLOW_W = ery_pkg::FLOW_W
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          check_en,
-    input logic                          init_done,
-    input stats_op_t                     stats_op_i,
-    input logic                          op_valid,
-    input logic                          op_bank,
-    input logic         [FLOW_W-1:0]     op_flow,
-    input logic                          op_add,
-    input logic                          op_clear,
-    input logic                          carry_valid,
-    input logic                          carry_sweep,
-    input logic                          carry_flush,
-    input logic                          sweep_rsp_valid,
-    input sweep_rsp_t                    sweep_rsp,
-    input logic                          flush_rsp_valid,
-    input ery_pkg::flush_counts_t        flush_rsp
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                check_en,
+    input logic                                init_done,
+    input stats_op_t                           stats_op_i,
+    input logic                                op_valid,
+    input logic                                op_bank,
+    input logic                   [FLOW_W-1:0] op_flow,
+    input logic                                op_add,
+    input logic                                op_clear,
+    input logic                                carry_valid,
+    input logic                                carry_sweep,
+    input logic                                carry_flush,
+    input logic                                sweep_rsp_valid,
+    input sweep_rsp_t                          sweep_rsp,
+    input logic                                flush_rsp_valid,
+    input ery_pkg::flush_counts_t              flush_rsp
 );
 
   localparam int unsigned FLOWS = CFG.flows;
@@ -29,19 +29,19 @@ module ery_stats_sva #(
 
   // packet counts of every flow in the unit's own order of operations, the hits of every flow,
   // and every count that a clear has returned
-  logic [31:0] count       [2][FLOWS];
-  logic [35:0] hits        [FLOWS];
-  logic [35:0] returned    [FLOWS];
-  logic [31:0] return_q    [STAGES];
-  logic        sweep_expect_valid_q;
-  logic [31:0] sweep_expect_q;
-  logic        flush_half_q;
-  logic [32:0] flush_sum_q;
-  logic [32:0] flush_expect_q;
+  logic [      31:0] count                [     2] [FLOWS];
+  logic [      35:0] hits                 [ FLOWS];
+  logic [      35:0] returned             [ FLOWS];
+  logic [      31:0] return_q             [STAGES];
+  logic              sweep_expect_valid_q;
+  logic [      31:0] sweep_expect_q;
+  logic              flush_half_q;
+  logic [      32:0] flush_sum_q;
+  logic [      32:0] flush_expect_q;
   logic [ADDR_W-1:0] op_row;
   logic [ADDR_W-1:0] last_row_q;
-  logic        last_valid_q;
-  logic        conserved;
+  logic              last_valid_q;
+  logic              conserved;
 
   assign op_row = op_flow[ADDR_W-1:0];
   always @(posedge clk) begin

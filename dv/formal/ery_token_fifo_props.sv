@@ -1,7 +1,7 @@
 module ery_token_fifo_props #(
-    parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL,
+    parameter int unsigned SIZE   = ery_pkg::SIZE_FORMAL,
     parameter int unsigned DATA_W = 1,
-    parameter int unsigned LANES = 2
+    parameter int unsigned LANES  = 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -64,9 +64,9 @@ module ery_token_fifo_props #(
 
   // the parser's side: one push into both lanes, batches within the largest batch, one watched
   // token in the whole run
-  logic [    COUNT_W-1:0] pending_q;
-  logic [    COUNT_W-1:0] newly_committed;
-  logic                   watch_used_q;
+  logic [COUNT_W-1:0] pending_q;
+  logic [COUNT_W-1:0] newly_committed;
+  logic               watch_used_q;
 
   assign newly_committed = commit ? pending_q + COUNT_W'(push_valid) : '0;
 
@@ -80,8 +80,8 @@ module ery_token_fifo_props #(
   end
 
   // model of the committed tokens and of the watched one
-  logic [    COUNT_W-1:0] committed_q [LANES];
-  logic [    COUNT_W-1:0] ahead_q     [LANES];
+  logic [    COUNT_W-1:0] committed_q     [LANES];
+  logic [    COUNT_W-1:0] ahead_q         [LANES];
   logic [      LANES-1:0] out_q;
   logic                   watch_pending_q;
   logic                   watch_live_q;
@@ -167,10 +167,10 @@ module ery_token_fifo_props #(
   // token of the batch and zero on the others, and nothing uncommitted or rolled back leaves.
   // once a batch has started to leave, its next token waits at the head, and a head that is not
   // popped stays.
-  logic [BATCH_LEN_W-1:0] watch_len;
-  logic [BATCH_LEN_W-1:0] pop_left_q  [LANES];
-  logic [      LANES-1:0] head_held_q;
-  token_t                 head_last_q [LANES];
+  logic   [BATCH_LEN_W-1:0] watch_len;
+  logic   [BATCH_LEN_W-1:0] pop_left_q  [LANES];
+  logic   [      LANES-1:0] head_held_q;
+  token_t                   head_last_q [LANES];
 
   assign watch_len = (watch_pos_q == '0) ? watch_group_q : '0;
 
@@ -202,11 +202,9 @@ module ery_token_fifo_props #(
         nothing_uncommitted_leaves :
         assert (!(pop[lane] && watch_pending_q && ahead_q[lane] == '0));
 
-        rolled_back_never_leaves :
-        assert (!(pop[lane] && head[lane].watch && watch_dead_q));
+        rolled_back_never_leaves : assert (!(pop[lane] && head[lane].watch && watch_dead_q));
 
-        head_only_when_committed :
-        assert (!head_valid[lane] || committed_q[lane] != '0);
+        head_only_when_committed : assert (!head_valid[lane] || committed_q[lane] != '0);
 
         batch_continues_at_head :
         assert (pop_left_q[lane] == '0 || (head_valid[lane] && head[lane].batch_len == '0));
@@ -231,17 +229,17 @@ module ery_token_fifo_props #(
       return (value >= DEPTH) ? value - DEPTH : value;
     endfunction
 
-    logic [31:0] pending_dut;
-    logic [31:0] committed_dut;
-    logic [31:0] unread_dut;
-    logic [31:0] out_count;
-    logic [31:0] write_ptr;
-    logic [31:0] commit_ptr;
-    logic [31:0] fetch_ptr;
-    logic        live;
-    logic [31:0] ahead;
-    token_t      read_token;
-    logic        slots_ok;
+    logic   [31:0] pending_dut;
+    logic   [31:0] committed_dut;
+    logic   [31:0] unread_dut;
+    logic   [31:0] out_count;
+    logic   [31:0] write_ptr;
+    logic   [31:0] commit_ptr;
+    logic   [31:0] fetch_ptr;
+    logic          live;
+    logic   [31:0] ahead;
+    token_t        read_token;
+    logic          slots_ok;
 
     assign pending_dut = 32'(g_lane[lane].u_tokens.pending_q);
     assign committed_dut = 32'(g_lane[lane].u_tokens.committed_q);
@@ -256,11 +254,11 @@ module ery_token_fifo_props #(
 
     // the committed tokens still to pass the group count split exactly into batches, each of
     // whose length is stored at its first token
-    logic [31:0] processed;
-    logic [31:0] committed_all;
-    logic [31:0] group_left;
-    logic        tiles_ok;
-    logic        watch_start_ok;
+    logic        [31:0] processed;
+    logic        [31:0] committed_all;
+    logic        [31:0] group_left;
+    logic               tiles_ok;
+    logic               watch_start_ok;
     logic signed [31:0] watch_start;
 
     assign processed = 32'(head_valid[lane]) + 32'(g_lane[lane].u_tokens.skid_valid_q);
@@ -268,12 +266,12 @@ module ery_token_fifo_props #(
     assign group_left = 32'(g_lane[lane].u_tokens.group_left_q);
     assign watch_start = $signed(ahead) - $signed(32'(watch_pos_q));
 
-    logic [31:0] tile_index  [DEPTH+1];
-    logic [31:0] tile_length [DEPTH];
+    logic [31:0] tile_index[DEPTH+1];
+    logic [31:0] tile_length[DEPTH];
     logic [DEPTH-1:0] tile_bad;
     logic [DEPTH-1:0] tile_watch_bad;
 
-    logic [BATCH_LEN_W-1:0] lengths_view [DEPTH];
+    logic [BATCH_LEN_W-1:0] lengths_view[DEPTH];
 
     // the length store read at fixed addresses, so that the walk below only selects among them
     for (genvar a = 0; a < DEPTH; a++) begin : g_view
@@ -314,17 +312,24 @@ module ery_token_fifo_props #(
         && 32'(watch_start) >= processed && 32'(watch_start) < processed + group_left)
         && !(live && (watch_start < 0
         || 32'(watch_start) < processed)
-        && watch_start + $signed(32'(watch_group_q)) > $signed(processed)
-        && watch_start + $signed(32'(watch_group_q)) != $signed(processed + group_left));
+        && watch_start + $signed(
+        32'(watch_group_q)
+    ) > $signed(
+        processed
+    ) && watch_start + $signed(
+        32'(watch_group_q)
+    ) != $signed(
+        processed + group_left
+    ));
 
     // the tokens in the head and skid registers: the head starts a batch unless the last pop
     // left some of its batch, and the group count holds what is left of the last one's batch
-    token_t      head_token;
-    token_t      skid_token;
-    logic [31:0] left_after_head;
-    logic [31:0] left_after_skid;
-    logic        skid_starts;
-    logic        groups_ok;
+    token_t        head_token;
+    token_t        skid_token;
+    logic   [31:0] left_after_head;
+    logic   [31:0] left_after_skid;
+    logic          skid_starts;
+    logic          groups_ok;
 
     assign head_token = g_lane[lane].u_tokens.head_q;
     assign skid_token = g_lane[lane].u_tokens.skid_q;
@@ -352,9 +357,9 @@ module ery_token_fifo_props #(
     always_comb begin
       slots_ok = 1'b1;
       for (int unsigned a = 0; a < DEPTH; a++) begin
-        logic [31:0] from_fetch;
-        logic [31:0] from_commit;
-        token_t      entry;
+        logic   [31:0] from_fetch;
+        logic   [31:0] from_commit;
+        token_t        entry;
         entry = token_t'(g_lane[lane].u_tokens.u_entries.g_flops.mem[a]);
         from_fetch = (a >= fetch_ptr) ? a - fetch_ptr : a + DEPTH - fetch_ptr;
         from_commit = (a >= commit_ptr) ? a - commit_ptr : a + DEPTH - commit_ptr;
@@ -376,10 +381,11 @@ module ery_token_fifo_props #(
             && unread_dut + out_count == committed_dut);
 
         pointers :
-        assert (write_ptr < DEPTH && commit_ptr < DEPTH && fetch_ptr < DEPTH
-            && write_ptr == wrap(commit_ptr + pending_dut)
-            && wrap(fetch_ptr + unread_dut) == commit_ptr
-            && pending_dut + committed_dut <= DEPTH);
+        assert (write_ptr < DEPTH && commit_ptr < DEPTH && fetch_ptr < DEPTH && write_ptr == wrap(
+            commit_ptr + pending_dut
+        ) && wrap(
+            fetch_ptr + unread_dut
+        ) == commit_ptr && pending_dut + committed_dut <= DEPTH);
 
         output_stage :
         assert (out_count <= 2 && (!g_lane[lane].u_tokens.skid_valid_q
@@ -389,8 +395,7 @@ module ery_token_fifo_props #(
         assert (!watch_pending_q || (ahead == committed_dut + 32'(watch_pos_q)
             && 32'(watch_pos_q) < pending_dut));
 
-        watch_live_place :
-        assert (!live || ahead < committed_dut);
+        watch_live_place : assert (!live || ahead < committed_dut);
 
         watch_in_head :
         assert (!head_valid[lane] || (g_lane[lane].u_tokens.head_q.watch == (live && ahead == 0)
@@ -408,11 +413,9 @@ module ery_token_fifo_props #(
             || (read_token.watch == (live && ahead == 32'(head_valid[lane]))
             && (!read_token.watch || read_token.data == watch_data_q)));
 
-        watch_in_entries :
-        assert (slots_ok);
+        watch_in_entries : assert (slots_ok);
 
-        batches_tile :
-        assert (tiles_ok && groups_ok && 32'(pop_left_q[lane]) < CFG.max_batch);
+        batches_tile : assert (tiles_ok && groups_ok && 32'(pop_left_q[lane]) < CFG.max_batch);
 
         watch_batch_place :
         assert (watch_start_ok && (!watch_pending_q || 32'(watch_group_q) == pending_dut)

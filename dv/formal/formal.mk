@@ -1,6 +1,10 @@
 # proofs: each <name>.sby in dv/formal runs in its own folder below $(FORMAL_DIR)
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_PROOFS := $(basename $(notdir $(sort $(wildcard dv/formal/*.sby))))
+# the unbounded counter proof takes several minutes of solver time, so CI runs the bounded one and
+# FORMAL_LONG=1 adds it
+FORMAL_LONG_PROOFS := ery_stats_unbounded
+FORMAL_PROOFS := $(filter-out $(if $(FORMAL_LONG),,$(FORMAL_LONG_PROOFS)), \
+  $(basename $(notdir $(sort $(wildcard dv/formal/*.sby)))))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))
 FORMAL_JOBS ?= $(TEST_JOBS)
 FORMAL_WALL_S ?= 900

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ery_stats_props ery_pkg.sv ery_ram_sp.sv ery_secded_enc.sv ery_secded_dec.sv ery_stats.sv ery_stats_props.sv
+prep -top ery_stats_props
+
+[files]
+../../rtl/ery_pkg.sv
+../../rtl/ery_ram_sp.sv
+../../rtl/ery_secded_enc.sv
+../../rtl/ery_secded_dec.sv
+../../rtl/ery_stats.sv
+ery_stats_props.sv
