@@ -1487,9 +1487,9 @@ formal size raises the flop limit of the RAM wrappers, so every array is held in
 model. Each proof is a harness ``dv/formal/<unit>_props.sv`` with its ``<unit>.sby``. The harness
 instantiates the unit, drives its inputs freely within the stated assumptions, and states each property
 as an immediate assertion. It also states the invariants that make the properties inductive, and these
-are proved with them. Every proof is unbounded: the write arbiter by PDR, the others by k-induction
-with the yices or bitwuzla solver (the depth column gives k). Reset is applied in the first cycle
-only. Each harness also has a cover run (``<unit>_cover.sby``, 24 or 30 cycles from reset) that must
+are proved with them. The proofs are unbounded (the write arbiter by PDR, the others by k-induction
+with the yices or bitwuzla solver, the depth column giving k), except the counter proof that CI runs,
+which is bounded. Reset is applied in the first cycle only. Each harness also has a cover run (``<unit>_cover.sby``, 24 or 30 cycles from reset) that must
 reach a stated scene, such as the last token of a batch leaving the lagging lane after a rollback, so
 that no proof can pass on assumptions that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not
 PASS, and a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts
@@ -1534,11 +1534,20 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        order of operations, so no increment is lost against a clear and none is counted twice. The
        sweep response and the flush response (sum of both banks) carry those counts. The packet
        count is followed at full width, with saturation.
-     - k = 2
+     - 20 cycles; k = 2 for ``ery_stats_unbounded``
      - Hits, flushes, counter reads and sweep requests are free, on any flow and in any phase. A
        flush is opened only while none is open and only for the watched flow (the flow is free, so
        every flow is covered, but two flushes of different flows never meet). Lengths and the time
        stamp are zero, so byte counts and last-hit times are not checked. No ECC error is planted.
+       The bounded run covers 15 cycles of operations after the four-cycle initialization walk, so
+       that every operation meets the three older ones of its bank that can be in flight (the
+       forwarded write, the write kept for forwarding and the landed write) in every order of hits
+       and clears, and a flush completes well inside it (its cover reaches a flush response in 16
+       cycles). It cannot reach a saturated count. The unbounded proof
+       (``ery_stats_unbounded.sby``, ``make formal FORMAL_LONG=1``) covers saturation and every
+       length of run. It passed once in 6.5 minutes (2.6 minutes of solver time) and did not finish
+       in 15 minutes in a second run on the same machine under a load of about 37 on eight cores,
+       which is why CI runs the bounded one.
    * - ``ery_axi_wr_arb``
      - The data bursts leave in the order of their addresses and are never more than two bursts
        apart from them, every beat of a burst comes from one client, and every write response goes

@@ -63,13 +63,15 @@ register header `include/ery_pce_regs.h`.
 ## Build and test
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
-of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `SIM=verilator` runs the same
+of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity,
+lane order, result credits, the flow counter invariant and the write arbiter's order with SymbiYosys at
+the formal size (`SIZE=2`), as listed in `doc/test_plan.rst`. `SIM=verilator` runs the same
 suites on Verilator. `make model` runs the three Murphi protocol models outside CI, and `make synth`
 synthesizes the full-size top. The tools behind each target, the simulator that `make test` uses by
 default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
@@ -103,6 +105,7 @@ Simulation uses the reduced size, and the layout run will too. The `top_full`, `
 | The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 4 proofs and 4 cover runs PASS in 151 s with 4 jobs; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed once in 6.5 minutes | `make formal` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
@@ -119,7 +122,9 @@ layout has been run.
   starts with a full credit can fall below seven in eight.
 - The full-size synthesis meets 575 MHz by the estimate alone. No layout and no `make pnr` have been
   run.
-- The coverage and formal targets do not exist yet.
+- The coverage target does not exist yet. The formal target does not prove that a key's result matches
+  the tables from before or after a whole batch, the completion writer's ring order or a bound on
+  fence completion; simulation checks them.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
 - `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
