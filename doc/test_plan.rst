@@ -1489,11 +1489,19 @@ instantiates the unit, drives its inputs freely within the stated assumptions, a
 as an immediate assertion. It also states the invariants that make the properties inductive, and these
 are proved with them. The proofs are unbounded (the write arbiter by PDR, the others by k-induction
 with the yices or bitwuzla solver, the depth column giving k), except the counter proof that CI runs,
-which is bounded. Reset is applied in the first cycle only. Each harness also has a cover run (``<unit>_cover.sby``, 24 or 30 cycles from reset) that must
-reach a stated scene, such as the last token of a batch leaving the lagging lane after a rollback, so
-that no proof can pass on assumptions that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not
-PASS, and a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts
-as failed.
+which is bounded. Reset is applied in the first cycle only. Each harness also has a cover run
+(``<unit>_cover.sby``, 24 or 30 cycles from reset) that must reach a stated scene, such as the last
+token of a batch leaving the lagging lane after a rollback, so that no proof can pass on assumptions
+that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not PASS, and
+a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts as
+failed.
+
+No proof has found a counterexample in the RTL. The failures met while the harnesses were written were
+induction steps that started from unreachable states, and each was closed by an invariant. One fault
+was planted in a copy of each of the token FIFO (rollback leaves the write pointer), admission (a run of
+reserved slots breaks for maintenance) and statistics (no forwarding of the write in flight), and each
+made its proof fail, the first and last with a counterexample from reset, admission in its induction
+step. These runs were made by hand and are not part of the target.
 
 The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
 checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
