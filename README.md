@@ -79,19 +79,20 @@ default, their versions and the scripts are in `tools/` (see `tools/README.rst`)
 ## Configurations
 
 One configuration struct (`ery_pkg::ery_cfg_t`) sets every size, selected by the top parameter `SIZE`.
-Simulation uses the reduced size, and the layout run will too. The `top_full`, `stats_full`,
+Simulation uses the reduced size, and the layout run will too. The formal size serves only the proofs
+of `make formal`, and holds every array in flops. The `top_full`, `stats_full`,
 `overflow_full` and `regs_full` suites run the full size.
 
-| Item | Full (`SIZE=0`) | Reduced (`SIZE=1`) |
-| --- | --- | --- |
-| trees per lane (last is the spare) | 9 | 4 |
-| SRAM levels below the root | 11 | 4 |
-| leaf rows per tree, slots per row | 1,280, 8 | 32, 8 |
-| flows | 65,536 | 1,024 |
-| overflow entries per lane | 128 | 16 |
-| token FIFO depth, mask FIFO depth, largest batch | 128, 64, 64 | 32, 16, 16 |
-| read-back entries | 4 | 4 |
-| lane latency | 45 cycles | 24 cycles |
+| Item | Full (`SIZE=0`) | Reduced (`SIZE=1`) | Formal (`SIZE=2`) |
+| --- | --- | --- | --- |
+| trees per lane (last is the spare) | 9 | 4 | 2 |
+| SRAM levels below the root | 11 | 4 | 3 |
+| leaf rows per tree, slots per row | 1,280, 8 | 32, 8 | 2, 8 |
+| flows | 65,536 | 1,024 | 4 |
+| overflow entries per lane | 128 | 16 | 1 |
+| token FIFO depth, mask FIFO depth, largest batch | 128, 64, 64 | 32, 16, 16 | 6, 2, 2 |
+| read-back entries | 4 | 4 | 1 |
+| lane latency | 45 cycles | 24 cycles | 21 cycles |
 
 ## Measured results
 
