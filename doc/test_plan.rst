@@ -1556,6 +1556,17 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        length of run. It passed once in 6.5 minutes (2.6 minutes of solver time) and did not finish
        in 15 minutes in a second run on the same machine under a load of about 37 on eight cores,
        which is why CI runs the bounded one.
+   * - ``ery_merge``
+     - A result credit returns only with an accepted result. The result buffer never overflows and
+       never holds more results than the credit count, and the count of keys that the merger has
+       taken and whose results are not accepted stays within the credits. With the admission proof
+       this closes the credit loop on both sides. The RTL's own concurrent assertions
+       (``result_buffer_never_overflows``, ``result_buffer_within_credits``, ``ahead_matches_stages``)
+       are the simulation form.
+     - k = 4
+     - Slots, tree and overflow results and the output ready are free. A key reaches the merger only
+       while fewer results than the credit count are in the merger and its buffer, which is what
+       admission guarantees, because its credit count plus the results in flight equals the loop.
    * - ``ery_axi_wr_arb``
      - The data bursts leave in the order of their addresses and are never more than two bursts
        apart from them, every beat of a burst comes from one client, and every write response goes
@@ -1567,6 +1578,6 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
 
 The third part of batch atomicity, that a key's result equals the answer of the tables either before
 every write of a batch or after all of them, is not proved. The harness would follow the lane pipeline
-with a shadow of one row and one slot, and it has not been written. The completion writer's ring order,
-the bound on fence completion and the merger's side of the result credits are also not proved. The
-top-level scoreboard checks all of them in simulation.
+with a shadow of one row and one slot, and it has not been written. The completion writer's ring order
+and the bound on fence completion are also not proved. The top-level scoreboard checks all of them in
+simulation.

@@ -70,9 +70,9 @@ This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the 
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
 of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity,
-lane order, result credits, the flow counter invariant and the write arbiter's order with SymbiYosys at
-the formal size (`SIZE=2`), as listed in `doc/test_plan.rst`. `SIM=verilator` runs the same
-suites on Verilator. `make model` runs the three Murphi protocol models outside CI, and `make synth`
+lane order, the result credits at admission and merger, the flow counter invariant and the write
+arbiter's order with SymbiYosys at the formal size (`SIZE=2`), as listed in `doc/test_plan.rst`.
+`SIM=verilator` runs the same suites on Verilator. `make model` runs the three Murphi protocol models outside CI, and `make synth`
 synthesizes the full-size top. The tools behind each target, the simulator that `make test` uses by
 default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
 
@@ -106,7 +106,7 @@ of `make formal`, and holds every array in flops. The `top_full`, `stats_full`,
 | The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 4 proofs and 4 cover runs PASS in 151 s with 4 jobs; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed once in 6.5 minutes | `make formal` |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 5 proofs and 5 cover runs PASS in 90 s with 2 jobs; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed once in 6.5 minutes | `make formal` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
