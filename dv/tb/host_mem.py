@@ -1,6 +1,6 @@
 import random
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 from cocotbext.axi.sparse_memory import SparseMemory
 
@@ -11,6 +11,7 @@ BURST_INCR = 1
 FETCH_BOUNDARY = 512
 RESP_OKAY = 0
 RESP_SLVERR = 2
+RESP_DECERR = 3
 
 
 @dataclass
@@ -30,6 +31,35 @@ class WriteBurst:
     beats: int
     size: int
     accepted: int
+
+
+# Write bursts that a rule answers with an error response: those whose first address lies in [low, high)
+# and whose ID is `awid` (any ID when None). The first `skip` matches pass, then one match in `every` fails
+# until `count` have failed (no limit when None).
+@dataclass
+class WriteErrorRule:
+    low: int = 0
+    high: int = 1 << 64
+    awid: object = None
+    count: object = None
+    skip: int = 0
+    every: int = 1
+    resp: int = RESP_SLVERR
+    matched: int = 0
+    failed: list = field(default_factory=list)
+
+    @property
+    def spent(self):
+        return self.count is not None and len(self.failed) >= self.count
+
+    def take(self, burst):
+        if self.spent or not self.low <= burst.addr < self.high or self.awid not in (None, burst.awid):
+            return None
+        self.matched += 1
+        if self.matched <= self.skip or (self.matched - self.skip - 1) % self.every:
+            return None
+        self.failed.append(burst)
+        return self.resp
 
 
 # Reads return in request order `read_latency` cycles after the address (an int or a (low, high) range),
@@ -55,8 +85,12 @@ class HostMemory(Agent):
         self.ar_cycles = []
         self.error_beats = set()
         self.error_beats_sent = 0
-        # bursts whose first address is named here are answered with SLVERR
+        # bursts whose first address is named here are answered with SLVERR, as are those of the rules
         self.write_errors = set()
+        self.error_rules = []
+        # response of the burst that the write hooks are handed; data answered with an error is not stored
+        self.write_response = RESP_OKAY
+        self.failed_writes = []
         self.burst_hooks = []
         self.response_hooks = []
         # write address cycle of the burst that the write hooks are handed
@@ -241,10 +275,23 @@ class HostMemory(Agent):
             self.fail(f"write burst at {addr:#x} crosses a 4 KB boundary")
         self.aw_queue.append(WriteBurst(awid, addr, length + 1, size, self.cycle))
 
+    def _response_for(self, burst):
+        if burst.addr in self.write_errors:
+            return RESP_SLVERR
+        for rule in self.error_rules:
+            resp = rule.take(burst)
+            if resp is not None:
+                return resp
+        return RESP_OKAY
+
     def _complete_writes(self):
         while self.aw_queue and len(self.w_beats) >= self.aw_queue[0].beats:
             burst = self.aw_queue.popleft()
             beats = [self.w_beats.popleft() for _ in range(burst.beats)]
+            resp = self._response_for(burst)
+            self.write_response = resp
+            if resp != RESP_OKAY:
+                self.failed_writes.append((burst, resp, self.cycle))
             for hook in self.burst_hooks:
                 hook(burst, beats)
             for index, (data, strb, last) in enumerate(beats):
@@ -259,9 +306,10 @@ class HostMemory(Agent):
                 self.write_issued = burst.accepted
                 for hook in self.write_hooks:
                     hook(addr, strb, raw)
-                self._store(addr, strb, raw)
+                if resp == RESP_OKAY:
+                    self._store(addr, strb, raw)
+            self.write_response = RESP_OKAY
             self.write_count += 1
-            resp = RESP_SLVERR if burst.addr in self.write_errors else RESP_OKAY
             self.b_queue.append((burst.awid, self.cycle + self.write_latency, resp, burst.addr))
 
     def _store(self, addr, strb, raw):
@@ -278,6 +326,16 @@ class HostMemory(Agent):
                 start = None
 
     # host side
+
+    def fail_writes(self, **rule):
+        """Answer the write bursts that match a WriteErrorRule built from `rule` with an error response."""
+        rule = WriteErrorRule(**rule)
+        self.error_rules.append(rule)
+        return rule
+
+    def clear_write_errors(self):
+        self.error_rules.clear()
+        self.write_errors.clear()
 
     # beats named here are answered with SLVERR, data included, until they are cleared
     def set_read_error(self, addr, beats=()):
