@@ -37,6 +37,11 @@ CMD_COUNT = 0x140
 CMD_ERRORS = 0x144
 ECC_CORRECTED = 0x148
 ECC_UNCORRECTED = 0x14C
+CPL_WR_ERRORS = 0x150
+EXP_WR_ERRORS = 0x154
+READ_WR_ERRORS = 0x158
+CPL_WR_ERR_INDEX = 0x15C
+EXP_WR_ERR_FLOW = 0x160
 ELOG_STATUS = 0x200
 ELOG_POP = 0x204
 ELOG_LOC = 0x208
@@ -55,7 +60,11 @@ IRQ_COMPLETION = 1 << 0
 IRQ_COMMAND_ERROR = 1 << 1
 IRQ_ECC = 1 << 2
 IRQ_EXPORT = 1 << 3
-IRQ_ALL = 0xF
+IRQ_CPL_WRITE_ERROR = 1 << 4
+IRQ_EXP_WRITE_ERROR = 1 << 5
+IRQ_READ_WRITE_ERROR = 1 << 6
+IRQ_WRITE_ERRORS = IRQ_CPL_WRITE_ERROR | IRQ_EXP_WRITE_ERROR | IRQ_READ_WRITE_ERROR
+IRQ_ALL = 0x7F
 
 INDEX_MASK = 0xFFFF
 BASE_MASK = 0xFFFFF000
@@ -146,7 +155,8 @@ def _config1(cfg):
 
 
 IRQ_FIELDS = (Field("cpl_written", 0, 1), Field("cmd_error", 1, 1), Field("ecc_event", 2, 1),
-              Field("exp_written", 3, 1))
+              Field("exp_written", 3, 1), Field("cpl_wr_error", 4, 1), Field("exp_wr_error", 5, 1),
+              Field("read_wr_error", 6, 1))
 
 ELOG_LOC_FIELDS = (Field("source", 0, 2), Field("class", 2, 1), Field("lane", 3, 1), Field("tree", 4, 4),
                    Field("level", 8, 4), Field("slot", 12, 3), Field("row", 16, 16))
@@ -191,6 +201,11 @@ REGISTERS = (
     Register("CMD_ERRORS", CMD_ERRORS, "RO", _word("count")),
     Register("ECC_CORRECTED", ECC_CORRECTED, "RO", _word("count")),
     Register("ECC_UNCORRECTED", ECC_UNCORRECTED, "RO", _word("count")),
+    Register("CPL_WR_ERRORS", CPL_WR_ERRORS, "RO", _word("count")),
+    Register("EXP_WR_ERRORS", EXP_WR_ERRORS, "RO", _word("count")),
+    Register("READ_WR_ERRORS", READ_WR_ERRORS, "RO", _word("count")),
+    Register("CPL_WR_ERR_INDEX", CPL_WR_ERR_INDEX, "RO", _index()),
+    Register("EXP_WR_ERR_FLOW", EXP_WR_ERR_FLOW, "RO", (Field("flow", 0, 16),)),
     Register("ELOG_STATUS", ELOG_STATUS, "RO", (Field("entries", 0, 5), Field("dropped", 16, 16))),
     # ELOG_POP has no reset value and no field, so it reads as zero
     Register("ELOG_POP", ELOG_POP, "WO", (), None),

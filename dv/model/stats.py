@@ -64,6 +64,8 @@ class Arrival:
     last_hit: int = 0
     flush: bool = False
     status: int = 0
+    # written with an error response, so the host never saw the counts, which the testbench took from the bus
+    lost: bool = False
 
 
 @dataclass
@@ -110,12 +112,22 @@ class StatsModel:
     def hit(self, lane, flow, length, stamp, accepted):
         self.flows[flow].hits.append(Hit(lane, flow, length, stamp, accepted))
 
-    def record(self, record, cycle):
+    def record(self, record, cycle, lost=False):
         self.flows[record.flow].records.append(
-            Arrival(cycle, record.packets, record.bytes, record.error, record.last_hit))
+            Arrival(cycle, record.packets, record.bytes, record.error, record.last_hit, lost=lost))
 
-    def flush_done(self, flow, cycle, packets, length, status=0):
-        self.flows[flow].flushes.append(Arrival(cycle, packets, length, flush=True, status=status))
+    def flush_done(self, flow, cycle, packets, length, status=0, lost=False):
+        self.flows[flow].flushes.append(Arrival(cycle, packets, length, flush=True, status=status, lost=lost))
+
+    def lost_counts(self, flow=None):
+        """Packets and bytes of records and flush completions whose writes failed."""
+        flows = [flow] if flow is not None else list(self.flows)
+        out = Counts()
+        for f in flows:
+            for item in self.flows[f].records + self.flows[f].flushes:
+                if item.lost:
+                    out.add(item.packets, item.bytes)
+        return out
 
     def hit_count(self, flow=None, lane=None):
         flows = [flow] if flow is not None else list(self.flows)
