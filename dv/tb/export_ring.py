@@ -1,3 +1,6 @@
+from collections import deque
+from dataclasses import dataclass
+
 from dv.model.stats import EXP_BASE_HI, EXP_BASE_LO, EXP_HEAD, EXP_SIZE, RECORD_BYTES, Record
 
 from .axil import RegAccess
@@ -10,6 +13,16 @@ SIZE_CPL = 4
 SIZE_EXPORT = 5
 SIZE_READ = 5
 FULL_STROBE = (1 << RECORD_BYTES) - 1
+
+
+@dataclass
+class RecordWrite:
+    index: int
+    record: Record
+    cycle: int
+    failed: bool = False
+    kept: bytes = b""
+    response: int = -1
 
 
 # The host side of the export ring. Records are taken in index order by their phase bit, and EXP_HEAD is
@@ -27,7 +40,9 @@ class ExportRing(Agent):
         self.on_record = None
         self.enabled = False
         self.records = []
+        self.writes = []
         self._reset_state()
+        mem.response_hooks.append(self._response)
 
     def _reset_state(self):
         self.head = 0
@@ -39,6 +54,11 @@ class ExportRing(Agent):
         self.head_access = None
         self.taken = 0
         self.written = 0
+        self.lost = 0
+        self.awaiting = deque()
+        self.pending = {}
+        # indices whose last write failed, which may still hold this pass's phase
+        self.stale = set()
 
     @property
     def size(self):
@@ -84,6 +104,15 @@ class ExportRing(Agent):
             self.fail(f"export record at index {index} has phase {record.phase}, expected {self.write_phase}")
         if record.pad:
             self.fail(f"export record at index {index} has nonzero reserved bits {record.pad:#x}")
+        write = RecordWrite(index, record, cycle, failed=self.mem.write_response != 0)
+        if write.failed:
+            write.kept = bytes(self.mem.read(addr, RECORD_BYTES))
+            self.stale.add(index)
+        else:
+            self.stale.discard(index)
+        self.writes.append(write)
+        self.awaiting.append(write)
+        self.pending[index] = write
         self.write_index = (self.write_index + 1) % self.size
         if self.write_index == 0:
             self.write_phase ^= 1
@@ -98,8 +127,19 @@ class ExportRing(Agent):
         if not self.hold:
             while True:
                 data = self.mem.read(self.base + self.head * RECORD_BYTES, RECORD_BYTES)
-                if (data[3] >> 7) != self.phase:
+                write = self.pending.get(self.head)
+                if write is not None and write.failed:
+                    if write.response < 0:
+                        break
+                    if bytes(data) != write.kept:
+                        self.fail(f"export record {self.head} of flow {write.record.flow}: its write failed, but "
+                                  f"host memory changed from {write.kept.hex()} to {bytes(data).hex()}")
+                    self.lost += 1
+                elif write is None and self.head in self.stale:
                     break
+                elif (data[3] >> 7) != self.phase:
+                    break
+                self.pending.pop(self.head, None)
                 self.head = (self.head + 1) % self.size
                 if self.head == 0:
                     self.phase ^= 1
@@ -120,6 +160,17 @@ class ExportRing(Agent):
             self.taken_since_head = 0
             self.head_access = self.regs.post(RegAccess(True, EXP_HEAD, self.head))
 
+    def _response(self, awid, addr, resp, cycle):
+        if not self.contains(addr):
+            return
+        if not self.awaiting:
+            self.fail(f"write response for {addr:#x} with no export record waiting for it")
+        write = self.awaiting.popleft()
+        if (addr - self.base) // RECORD_BYTES != write.index:
+            self.fail(f"write response for export record {(addr - self.base) // RECORD_BYTES}, record {write.index} "
+                      f"was written first")
+        write.response = cycle
+
     def release(self, count=None):
         """Take `count` more records (all written, when None) while holding the rest."""
         if count is None:
@@ -128,6 +179,7 @@ class ExportRing(Agent):
         for _ in range(count):
             if self.head == self.write_index:
                 break
+            self.pending.pop(self.head, None)
             self.head = (self.head + 1) % self.size
             if self.head == 0:
                 self.phase ^= 1

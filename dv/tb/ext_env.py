@@ -229,7 +229,7 @@ class ExtEnv(EryEnv):
             self.ring._check_cpl_write(addr, strb, raw)
 
     def on_record(self, record, cycle):
-        self.stats.record(record, cycle)
+        self.stats.record(record, cycle, lost=self.export.writes[-1].failed)
 
     def on_flush_counts(self, expected, entry):
         flow = self.flush_flows.get(expected.cmd_id)
@@ -238,7 +238,7 @@ class ExtEnv(EryEnv):
         word = int.from_bytes(entry, "little")
         packets = (word >> 32) & 0xFFFFFFFF
         length = (word >> 64) & ((1 << 64) - 1)
-        self.stats.flush_done(flow, self.bench.cycle, packets, length)
+        self.stats.flush_done(flow, self.bench.cycle, packets, length, lost=expected.write_failed)
         self.flush_log.append((flow, self.bench.cycle, packets, length))
 
     def submit(self, commands):

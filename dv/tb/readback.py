@@ -4,6 +4,7 @@ from dataclasses import dataclass, field, replace
 from cocotb_coverage.coverage import CoverPoint
 
 from dv.model.commands import CmdStatus, Opcode, read
+from dv.model.host_writes import read_status
 from dv.model.readback import READ_ENTRIES, counter_problems, expect_read, read_size
 from dv.model.stats import flush_positions
 from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
@@ -209,6 +210,12 @@ class ReadBuffers(Agent):
             self.fail(f"{where} with strobes {[hex(strb) for strb in strobes]}, every strobe must be set")
         raw = b"".join(data.to_bytes(BEAT_BYTES, "little") for data, _, _ in beats)
         record.bursts[offset] = (raw, self.cycle)
+
+        # a burst failed by a rule of the host memory rather than named at submission
+        if self.env.mem.write_response != 0 and offset not in record.error_offsets:
+            record.error_offsets += (offset,)
+            status = read_status(record.expected.status, [True])
+            record.expected.completion = replace(record.expected.completion, status=status)
         waiting = [r for r in self.records if r.bursts and not r.done and len(r.responses) < r.size // BURST_BYTES]
         if len(waiting) > READ_ENTRIES:
             self.fail(f"{where}: {len(waiting)} reads write their data at once, at most {READ_ENTRIES} are "

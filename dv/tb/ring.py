@@ -34,6 +34,13 @@ class Expected:
     issued: int = -1
     written: int = -1
     completed: int = -1
+    # ring index, cycle of the write response, and for a write answered with an error the entry as sent
+    # and the host memory it left unchanged
+    index: int = -1
+    response: int = -1
+    write_failed: bool = False
+    sent: bytes = b""
+    kept: bytes = b""
 
     @property
     def opcode(self):
@@ -83,6 +90,7 @@ class RingDriver(Agent):
         self._reset_state()
         mem.read_checks.append(self._check_fetch)
         mem.write_hooks.append(self._check_cpl_write)
+        mem.response_hooks.append(self._cpl_response)
 
     def _reset_state(self):
         self.pending = deque()
@@ -101,6 +109,11 @@ class RingDriver(Agent):
         self.consumed_since_head = 0
         self.completed = 0
         self.written = 0
+        self.answered = 0
+        self.lost = 0
+        self.awaiting = deque()
+        # indices whose last write failed, which may still hold this pass's phase
+        self.stale = set()
 
     @property
     def cmd_size(self):
@@ -255,8 +268,16 @@ class RingDriver(Agent):
 
     def _poll_completions(self):
         while self.expected:
+            head = self.expected[0]
             addr = self.cpl_base + self.cpl_head * CPL_BYTES
             entry = self.mem.read(addr, CPL_BYTES)
+            if head.write_failed:
+                if head.response < 0:
+                    return
+                self._take_lost(self.expected.popleft(), entry)
+                continue
+            if head.written < 0 and self.cpl_head in self.stale:
+                return
             dw0 = int.from_bytes(entry[0:4], "little")
             if (dw0 >> 31) != self.cpl_phase:
                 return
@@ -280,16 +301,45 @@ class RingDriver(Agent):
                 self.fail(f"{where}: packets and bytes fields are not zero")
             if expected.written < 0:
                 self.fail(f"{where}: found in host memory but its write was not seen")
-            expected.completed = self.bench.cycle
-            self.completed += 1
-            while self.inflight and self.inflight[0].seq <= expected.seq:
-                self.inflight.popleft()
-            self.cpl_head = (self.cpl_head + 1) % self.cpl_size
-            if self.cpl_head == 0:
-                self.cpl_phase ^= 1
-            self.consumed_since_head += 1
-            if self.on_complete is not None:
-                self.on_complete(expected)
+            self._consume(expected)
+
+    def _consume(self, expected):
+        expected.completed = self.bench.cycle
+        self.completed += 1
+        while self.inflight and self.inflight[0].seq <= expected.seq:
+            self.inflight.popleft()
+        self.cpl_head = (self.cpl_head + 1) % self.cpl_size
+        if self.cpl_head == 0:
+            self.cpl_phase ^= 1
+        self.consumed_since_head += 1
+        if self.on_complete is not None:
+            self.on_complete(expected)
+
+    # A completion whose write was answered with an error never reaches host memory. The host takes it
+    # as lost once CPL_TAIL has passed it, which it learns from the write response, and the entry must
+    # still hold what it held before.
+    def _take_lost(self, expected, entry):
+        where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
+        if bytes(entry) != expected.kept:
+            self.fail(f"{where}: its write failed, but host memory changed from {expected.kept.hex()} to "
+                      f"{bytes(entry).hex()}")
+        if self.on_counts is not None and expected.opcode == OPCODE_FLUSH and expected.status == 0:
+            self.on_counts(expected, expected.sent)
+        self.lost += 1
+        self._consume(expected)
+
+    def _cpl_response(self, awid, addr, resp, cycle):
+        offset = addr - self.cpl_base
+        if offset < 0 or offset >= self.cpl_size * CPL_BYTES:
+            return
+        if not self.awaiting:
+            self.fail(f"write response for {addr:#x} with no completion write waiting for it")
+        expected = self.awaiting.popleft()
+        if offset // CPL_BYTES != expected.index:
+            self.fail(f"write response for completion {offset // CPL_BYTES}, completion {expected.index} was "
+                      f"written first")
+        expected.response = cycle
+        self.answered += 1
 
     def _check_fetch(self, addr, length):
         end = self.cmd_base + self.cmd_size * CMD_BYTES
@@ -323,6 +373,16 @@ class RingDriver(Agent):
         expected = self.expected[waiting]
         expected.issued = self.mem.write_issued
         expected.written = self.bench.cycle
+        expected.index = index
+        slot = addr + low
+        expected.sent = raw[low:low + CPL_BYTES]
+        expected.write_failed = self.mem.write_response != 0
+        if expected.write_failed:
+            expected.kept = bytes(self.mem.read(slot, CPL_BYTES))
+            self.stale.add(index)
+        else:
+            self.stale.discard(index)
+        self.awaiting.append(expected)
         self.written += 1
         if self.on_written is not None:
             self.on_written(expected)
