@@ -142,12 +142,9 @@ class RingImage:
         self.entries = entries
         self.entry_bytes = entry_bytes
         self.contents = [bytes(initial) or bytes(entry_bytes)] * entries
-        self.failed = [0] * entries
 
     def write(self, index, data, error):
-        if error:
-            self.failed[index] += 1
-        else:
+        if not error:
             self.contents[index] = bytes(data)
 
     def expected(self, index):

@@ -38,6 +38,7 @@ from dv.model import (
 from dv.model.cases import complete_build_cases, sequence_cases, validator_cases
 from dv.model.units import expect_parse
 from dv.model.formats import OverflowEntry
+from dv.model.host_writes import COMPLETION, READ_DATA, RECORD, HostWriteModel
 
 S = CmdStatus
 
@@ -330,6 +331,36 @@ def check_ecc():
             expect_equal(after.verdict(), want, f"ecc at stamp {stamp} for x={x} y={y}")
 
 
+def check_write_responses():
+    # bit 4 set at cycle 11 by an error whose response was at 10, then a clear accepted in every cycle
+    # from 9 to 13, and a second error answered at 20
+    for clear_cycle in range(9, 14):
+        model = HostWriteModel(cpl_entries=256, exp_entries=128)
+        model.response(10, COMPLETION, True, index=5)
+        model.clear(clear_cycle, 0x10)
+        model.response(20, COMPLETION, True, status_error=True, index=6)
+        model.response(21, RECORD, True, index=900)
+        model.response(22, READ_DATA, True)
+        state = model.state(30)
+        kept = clear_cycle <= 11
+        expect_equal(state.cpl_wr_err_index, 5 if kept else 6, f"capture with a clear in cycle {clear_cycle}")
+        expect_equal(state.irq_status, 0x7B, f"IRQ_STATUS with a clear in cycle {clear_cycle}")
+        counts = (state.cmd_count, state.cmd_errors, state.cpl_wr_errors, state.exp_wr_errors, state.read_wr_errors,
+                  state.cpl_tail, state.exp_tail, state.exp_wr_err_flow)
+        expect_equal(counts, (2, 1, 2, 1, 1, 2, 1, 900), "counters and tails")
+
+    # shown the cycle after they act, and irq follows the enable
+    model = HostWriteModel(cpl_entries=256, exp_entries=128)
+    model.enable(5, 0x40)
+    model.response(10, READ_DATA, False)
+    model.response(12, READ_DATA, True)
+    model.clear(20, 0x7F, strb=0x2)
+    model.clear(25, 0x40)
+    expect_equal(model.state(13).irq_status, 0, "bit 6 before the cycle after it is taken")
+    expect_equal(model.state(14).irq_status, 0x40, "bit 6 the cycle after it is taken")
+    expect_equal(model.irq_changes(), [(-1, 0), (14, 1), (26, 0)], "irq level")
+
+
 def check_full_size(rule_count):
     rules = generate("acl", 7, rule_count, max_flows=FULL.flows).rules
     builder = Builder(FULL)
@@ -359,6 +390,7 @@ CHECKS = [
     ("updates", check_updates, {"steps": 200}),
     ("rebuild into spare", check_rebuild, {}),
     ("ecc injection", check_ecc, {}),
+    ("write responses", check_write_responses, {}),
     ("full size", check_full_size, {"rule_count": 3000}),
 ]
 
