@@ -19,9 +19,11 @@ from dv.model.elog import Location
 from dv.model.stats import RECORD_BYTES, Record
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import PortTree
+from dv.tb.readback import ReadBuffers
 from dv.tb.reg_probes import RegsTest
 from dv.tb.ring import CMD_BYTES, CPL_BYTES
 from dv.tb.stream import ReadyPattern
+from dv.tb.write_errors import fail_next_completion
 
 HEADER = Path(__file__).resolve().parents[2] / "include" / "ery_pce_regs.h"
 PREFIX = "ERY_PCE_"
@@ -32,6 +34,8 @@ FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
 PATTERNS = (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000001)
 
 ACCESS_CODES = ("RO", "RW", "W1C", "WO")
+# the interrupt bits whose events InterruptTest makes, those of write errors excluded
+EVENT_BITS = regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR | regmap.IRQ_ECC | regmap.IRQ_EXPORT
 SIZES = (FULL, REDUCED)
 
 
@@ -379,8 +383,9 @@ class HeaderTest(RegsTest):
                 problems.append(f"{regmap.BY_OFFSET[offset].name}: write of {data:#x}, out of range by its bits "
                                 f"above the field, reads back {got:#x}, expected {idle[offset]:#x}")
 
-        # byte strobes and the ignored address bits
+        # byte strobes and the ignored address bits, from zero
         period = regmap.SCRUB_PERIOD
+        await regs.write(period, 0)
         for data, strb, value in ((0x11223344, 0x5, 0x00220044), (0xAABBCCDD, 0xA, 0xAA22CC44),
                                   (0x55555555, 0x0, 0xAA22CC44), (0x00000077, 0x1, 0xAA22CC77)):
             got = await write_read(period, data, strb)
@@ -396,7 +401,7 @@ class HeaderTest(RegsTest):
             got = await regs.read(regmap.ID + low)
             if got != idle[regmap.ID]:
                 problems.append(f"ID read at {low:#x} gives {got:#x}")
-        await regs.write(period, 0)
+        await regs.write(period, idle[period])
 
         # unmapped offsets read zero and take no write
         unmapped = [offset for offset in range(0, regmap.ADDRESS_SPACE, 4) if offset not in regmap.BY_OFFSET]
@@ -527,8 +532,9 @@ class RegisterHandshakeTest(RegsTest):
 
 @pyuvm.test()
 class InterruptTest(RegsTest):
-    """Every IRQ_STATUS bit set by its own event and cleared only by a one written to it, irq following
-    IRQ_STATUS and IRQ_ENABLE, and clears placed in the cycles around a completion's write response."""
+    """IRQ_STATUS bits 0 to 3 each set by its own event and cleared only by a one written to it, irq
+    following IRQ_STATUS and IRQ_ENABLE, and clears placed in the cycles around a completion's write
+    response."""
 
     budget = 80_000
     response_delay = 48
@@ -575,7 +581,7 @@ class InterruptTest(RegsTest):
         await poll(env, regmap.ECC_CORRECTED, lambda value: value >= 2, 12_000, "correction in both lanes")
         await env.set_scrub(0)
         await bench.wait(200)
-        expect(await status(), regmap.IRQ_ALL, "after a scrub event")
+        expect(await status(), EVENT_BITS, "after a scrub event")
         entries, _ = await env.read_log()
         bench.check(len(entries) == 2, f"{len(entries)} log entries for one corrected row")
 
@@ -598,10 +604,10 @@ class InterruptTest(RegsTest):
 
         # write one to clear
         await regs.write(regmap.IRQ_STATUS, 0)
-        expect(await status(), regmap.IRQ_ALL, "after a write of zero")
+        expect(await status(), EVENT_BITS, "after a write of zero")
         await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL, strb=0)
-        expect(await status(), regmap.IRQ_ALL, "after a write with no strobe")
-        left = regmap.IRQ_ALL
+        expect(await status(), EVENT_BITS, "after a write with no strobe")
+        left = EVENT_BITS
         for bit in (2, 0, 3, 1):
             await regs.write(regmap.IRQ_ENABLE, 1 << bit)
             follows(await regs.write(regmap.IRQ_STATUS, 1 << bit), 1, 0, f"clear of bit {bit}")
@@ -609,7 +615,7 @@ class InterruptTest(RegsTest):
             expect(await status(), left, f"after a write of {1 << bit:#x}")
             if await env.irq_level():
                 problems.append(f"irq high after bit {bit} was cleared with only that bit enabled")
-            await regs.write(regmap.IRQ_ENABLE, regmap.IRQ_ALL)
+            await regs.write(regmap.IRQ_ENABLE, EVENT_BITS)
             if await env.irq_level() != bool(left):
                 problems.append(f"irq {env.irq.level} with IRQ_STATUS {left:#x} and every bit enabled")
 
@@ -687,6 +693,110 @@ class InterruptTest(RegsTest):
 
         await env.drain()
         bench.check(not problems, f"{len(problems)} interrupt problems: " + "; ".join(problems[:10]))
+
+
+@pyuvm.test()
+class WriteErrorRegisterTest(RegsTest):
+    """IRQ_STATUS bits 4 to 6 each set by its own write error, cleared only by a one written to it, and irq
+    following each of them; the error counters, and the capture registers held while their bit is set
+    and taken again by the first error after a clear; all of them zero after a reset."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        mem = env.mem
+        ring = env.ring
+        problems = []
+        await env.setup()
+        buffers = ReadBuffers(env, base=0x200000)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        await regs.write(regmap.IRQ_STATUS, regmap.IRQ_ALL)
+
+        async def check(values, what):
+            got = await env.read_all([regmap.BY_OFFSET[offset] for offset in values])
+            for offset, value in values.items():
+                if got[offset] != value:
+                    problems.append(f"{what}: {regmap.BY_OFFSET[offset].name} reads {got[offset]:#x}, expected "
+                                    f"{value:#x}")
+
+        async def fail_completion():
+            index = len(ring.history) % ring.cpl_size
+            fail_next_completion(env)
+            await env.run_commands([nop()])
+            await bench.wait(40)
+            return index
+
+        # a completion write error
+        first = await fail_completion()
+        await check({regmap.IRQ_STATUS: regmap.IRQ_COMPLETION | regmap.IRQ_CPL_WRITE_ERROR,
+                     regmap.CPL_WR_ERRORS: 1, regmap.CPL_WR_ERR_INDEX: first, regmap.EXP_WR_ERRORS: 0,
+                     regmap.READ_WR_ERRORS: 0}, "after a completion write error")
+
+        # a second one while bit 4 is set keeps the first index
+        await fail_completion()
+        await check({regmap.CPL_WR_ERRORS: 2, regmap.CPL_WR_ERR_INDEX: first}, "after a second completion error")
+
+        # an export record write error, from a flow hit alone
+        flow = FLOWS[2]
+        rule = mem.fail_writes(awid=AXI_ID_EXPORT, count=1)
+        env.keys([tree.rule(flow)], rate=0.2, lanes=(0,))
+        await regs.write(regmap.SWEEP_PERIOD, 100)
+        await bench.wait_until(lambda: rule.failed, 20_000, "a failed export record")
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        await env.drain()
+        await bench.wait(400)
+        records = len(env.export.writes)
+        await check({regmap.EXP_WR_ERRORS: 1, regmap.EXP_WR_ERR_FLOW: flow, regmap.EXP_TAIL: records % env.export.size},
+                    "after an export write error")
+
+        # a read-back data burst error, on the second burst of an overflow read
+        buffers.command(0, validate.READ_LEVEL_OVERFLOW, 1, 0, 1, write_error=(1,))
+        await env.wait_commands()
+        await bench.wait(40)
+        status = regmap.IRQ_COMPLETION | regmap.IRQ_COMMAND_ERROR | regmap.IRQ_EXPORT | regmap.IRQ_WRITE_ERRORS
+        await check({regmap.IRQ_STATUS: status, regmap.READ_WR_ERRORS: 1, regmap.CPL_WR_ERRORS: 2},
+                    "after a read-back write error")
+
+        # irq follows each enable, and each bit clears only by its own one
+        def follows(access, before, after, what):
+            accepted = max(access.addr_done, access.data_done)
+            seen = (env.irq_trace.level_at(accepted), env.irq_trace.level_at(accepted + 1))
+            if seen != (before, after):
+                problems.append(f"{what}: irq {seen[0]} in the cycle the write was accepted and {seen[1]} in the "
+                                f"next, expected {before} and {after}")
+
+        for bit in (4, 5, 6):
+            follows(await regs.write(regmap.IRQ_ENABLE, 1 << bit), 0, 1, f"IRQ_ENABLE {1 << bit:#x}")
+            follows(await regs.write(regmap.IRQ_ENABLE, 0), 1, 0, "IRQ_ENABLE 0")
+        await regs.write(regmap.IRQ_STATUS, regmap.IRQ_WRITE_ERRORS, strb=0)
+        await regs.write(regmap.IRQ_STATUS, 0)
+        await check({regmap.IRQ_STATUS: status}, "after writes of zero and with no strobe")
+        left = status
+        for bit in (5, 6, 4):
+            await regs.write(regmap.IRQ_ENABLE, 1 << bit)
+            follows(await regs.write(regmap.IRQ_STATUS, 1 << bit), 1, 0, f"clear of bit {bit}")
+            left &= ~(1 << bit)
+            await check({regmap.IRQ_STATUS: left}, f"after a write of {1 << bit:#x}")
+        await regs.write(regmap.IRQ_ENABLE, 0)
+
+        # the first error after the clear is captured
+        second = await fail_completion()
+        await check({regmap.CPL_WR_ERRORS: 3, regmap.CPL_WR_ERR_INDEX: second,
+                     regmap.IRQ_STATUS: left | regmap.IRQ_CPL_WRITE_ERROR}, "after an error that follows a clear")
+        bench.check(second != first, f"both captured errors are at ring index {first}")
+
+        # a reset clears them all
+        _, release, released = bench.schedule_reset(8)
+        await released.wait()
+        await env.wait_init()
+        await check({offset: 0 for offset in (regmap.IRQ_STATUS, regmap.CPL_WR_ERRORS, regmap.EXP_WR_ERRORS,
+                                              regmap.READ_WR_ERRORS, regmap.CPL_WR_ERR_INDEX, regmap.EXP_WR_ERR_FLOW)},
+                    "after a reset")
+        bench.check(not problems, f"{len(problems)} write error register problems: " + "; ".join(problems[:10]))
 
 
 @pyuvm.test()
