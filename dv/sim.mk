@@ -4,7 +4,7 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
+SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back write_errors
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -50,6 +50,11 @@ readback_MODULE := dv.tests.test_read
 readback_TOPLEVEL := ery_pce_top
 readback_PARAMS := SIZE=1
 readback_RANDOM_INIT := ery_pce_top
+
+write_errors_MODULE := dv.tests.test_write_errors
+write_errors_TOPLEVEL := ery_pce_top
+write_errors_PARAMS := SIZE=1
+write_errors_RANDOM_INIT := ery_pce_top
 
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb

@@ -1,0 +1,415 @@
+import random
+
+import pyuvm
+
+from dv.model import Opcode, fence, flush, map_write, nop, slot_write
+from dv.model import regs as regmap
+from dv.model.stats import RECORD_BYTES
+from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP, READ_LEVEL_OVERFLOW
+from dv.tb.axil import RegAccess
+from dv.tb.ext_env import PortTree
+from dv.tb.export_ring import AXI_ID_CPL, AXI_ID_EXPORT, AXI_ID_READ
+from dv.tb.host_mem import RESP_DECERR, RESP_SLVERR
+from dv.tb.readback import ReadBuffers
+from dv.tb.ring import CPL_BYTES
+from dv.tb.write_errors import WriteErrorTest, fail_next_completion
+
+FLOWS = list(range(1, 33))
+RESPONSE_DELAY = 40
+SLOW_RESPONSE = 200
+
+
+def rules_of(tree, flows):
+    return [tree.rule(flow) for flow in flows]
+
+
+def lost_problems(env):
+    """Flows whose failed records or flushes carried counts that the host later saw again."""
+    out = []
+    for flow in sorted(env.stats.flows):
+        lost = env.stats.lost_counts(flow)
+        if not lost.packets:
+            continue
+        hits, carried = env.stats.totals(flow)
+        seen = carried.packets - lost.packets
+        if seen + lost.packets != hits.packets:
+            out.append(f"flow {flow}: {hits.packets} packets hit, the host saw {seen} and {lost.packets} went "
+                       f"with failed writes")
+    return out
+
+
+async def finish(env, test, flows, buffers=None):
+    """Error rules off, then more commands, keys, records and reads, every count accounted for."""
+    bench = env.bench
+    env.mem.clear_write_errors()
+    tree = test.tree
+    records = len(env.export.writes)
+    await env.regs.write(regmap.SWEEP_PERIOD, 200)
+    env.keys(rules_of(tree, flows), rate=0.3, miss_ratio=0.1)
+    await env.run_commands([tree.rewrite(flow) for flow in flows[:6]] + [fence()], limit=20_000)
+    reads = []
+    if buffers is not None:
+        _, row, slot = tree.rules[flows[0]]
+        reads = [buffers.command(0, level, target, slot if level == READ_LEVEL_LEAF else 0, lane)
+                 for lane in (0, 1) for level, target in ((0, 0), (1, 1), (READ_LEVEL_LEAF, row), (READ_LEVEL_MAP, 0))]
+    await bench.wait_until(lambda: len(env.export.writes) > records + 4, 30_000, "records after the errors")
+    await env.regs.write(regmap.SWEEP_PERIOD, 0)
+    await env.final_drain(slack=64)
+    if buffers is not None:
+        await env.wait_commands()
+        bench.check(all(read.done and not read.error_offsets and read.data for read in reads),
+                    "a read after the errors did not complete with its data")
+    bench.check(not any(write.failed for write in env.export.writes[records:]), "a record failed with no rule set")
+    problems = lost_problems(env)
+    bench.check(not problems, "counts of failed writes came back: " + "; ".join(problems[:6]))
+    await env.check_final_stamp()
+    await bench.wait(200)
+    env.check_ring_memory()
+    state = await env.check_registers("at the end")
+    test.logger.info("measured: %d completion, %d export and %d read-back write errors; %d completions and %d "
+                     "records lost to the host, %d register checks", state.cpl_wr_errors, state.exp_wr_errors,
+                     state.read_wr_errors, env.ring.lost, env.export.lost, env.register_checks)
+    return state
+
+
+@pyuvm.test()
+class CompletionWriteErrorTest(WriteErrorTest):
+    """Completion writes answered with SLVERR and DECERR under keys and the sweep: by ring index across two
+    passes of the ring, by ID one in five, back to back, and on chosen FLUSH, FENCE, batch and rejected
+    completions. CPL_TAIL, IRQ_STATUS, irq, CPL_WR_ERRORS, CPL_WR_ERR_INDEX, CMD_COUNT and CMD_ERRORS follow
+    the model, failed entries keep their old contents, and the counts of a failed FLUSH never come back."""
+
+    budget = 120_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        ring = env.ring
+        mem = env.mem
+        rng = random.Random(env.seed * 11 + 5)
+        await env.setup(sweep=900, irq=regmap.IRQ_CPL_WRITE_ERROR)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        flows = list(FLOWS)
+        env.keys(rules_of(tree, flows), rate=0.6, miss_ratio=0.1)
+
+        # eight indices back to back in every pass, one in five by ID, and four DECERR in a row later
+        window = ring.cpl_base + 40 * CPL_BYTES
+        mem.fail_writes(low=window, high=window + 8 * CPL_BYTES)
+        by_id = mem.fail_writes(awid=AXI_ID_CPL, skip=3, every=5, count=30)
+        run = mem.fail_writes(awid=AXI_ID_CPL, skip=200, count=4, resp=RESP_DECERR)
+
+        enables = (regmap.IRQ_CPL_WRITE_ERROR, regmap.IRQ_WRITE_ERRORS | regmap.IRQ_COMMAND_ERROR, 0,
+                   regmap.IRQ_ALL)
+        for round_index in range(34):
+            kind = round_index % 5
+            if kind == 0:
+                flow = rng.choice(flows)
+                fail_next_completion(env)
+                env.submit([flush(flow)])
+            elif kind == 1:
+                fail_next_completion(env, RESP_DECERR)
+                env.submit([fence()])
+            elif kind == 2:
+                fail_next_completion(env)
+                env.submit([flush(cfg.flows)])
+            elif kind == 3:
+                moved = rng.sample(flows, 2)
+                batch = []
+                for flow in moved:
+                    new = rng.choice([f for f in range(40, 200) if f not in tree.rules])
+                    flows[flows.index(flow)] = new
+                    command = tree.rewrite(flow, new)
+                    command.chain = 1
+                    batch.append(command)
+                fail_next_completion(env)
+                env.submit(batch + [nop()])
+                env.keys(rules_of(tree, flows), rate=0.6, miss_ratio=0.1)
+            else:
+                env.submit([nop() for _ in range(rng.randrange(2, 8))] + [map_write(cfg.reset_live_mask)])
+            env.submit([tree.rewrite(rng.choice(flows)) for _ in range(rng.randrange(4, 10))])
+            await bench.wait(rng.randrange(60, 240))
+            if round_index % 6 == 5:
+                await env.wait_commands(limit=20_000)
+                await env.check_registers(f"round {round_index}")
+                await env.regs.write(regmap.IRQ_STATUS, rng.choice((regmap.IRQ_CPL_WRITE_ERROR, regmap.IRQ_ALL)))
+                await env.regs.write(regmap.IRQ_ENABLE, enables[round_index // 6 % len(enables)])
+
+        await env.wait_commands(limit=20_000)
+        await env.check_registers("after the failing rounds")
+        bench.check(len(ring.history) > ring.cpl_size + 8,
+                    f"only {len(ring.history)} completions, the ring of {ring.cpl_size} never wrapped past the window")
+        bench.check(len(by_id.failed) >= 20 and len(run.failed) == 4,
+                    f"{len(by_id.failed)} completions failed by ID and {len(run.failed)} back to back")
+        failed_flushes = [e for e in ring.history if e.write_failed and e.opcode == Opcode.FLUSH and e.status == 0]
+        bench.check(failed_flushes, "no FLUSH completion failed")
+        self.logger.info("%d flush completions failed, carrying %d packets", len(failed_flushes),
+                         env.stats.lost_counts().packets)
+        await finish(env, self, flows)
+
+
+@pyuvm.test()
+class ExportWriteErrorTest(WriteErrorTest):
+    """Export record writes answered with error responses while the sweep runs under keys and flushes:
+    one in three by ID, four ring indices back to back in every pass, five DECERR in a row, and the next
+    record of a single flow, whose FLUSH must wait for that record's late error response. EXP_TAIL,
+    IRQ_STATUS, irq, EXP_WR_ERRORS and EXP_WR_ERR_FLOW follow the model, failed entries keep their old
+    contents, and the counts of a failed record reappear in no later record or flush of its flow."""
+
+    budget = 200_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        mem = env.mem
+        export = env.export
+        rng = random.Random(env.seed * 13 + 1)
+        await env.setup(sweep=300, irq=regmap.IRQ_EXP_WRITE_ERROR)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+
+        # One flow alone, its next record failed with a slow response, and a FLUSH of the flow sent once
+        # the record is written. The flush must wait for that response and carry none of its counts.
+        single = 5
+        mem.write_latency = SLOW_RESPONSE
+        env.keys([tree.rule(single)], rate=0.3)
+        await bench.wait(400)
+        rule = mem.fail_writes(awid=AXI_ID_EXPORT, count=1)
+        await bench.wait_until(lambda: rule.failed, 20_000, "a failed record of the single flow")
+        failed = export.writes[-1]
+        env.stop_keys()
+        done = await env.run_commands([flush(single)], limit=10_000)
+        bench.check(failed.failed and failed.record.flow == single, f"the failed record is {failed}")
+        bench.check(0 <= failed.response < done[0].issued,
+                    f"the FLUSH completion write was issued in cycle {done[0].issued}, the failed record of its "
+                    f"flow was answered in cycle {failed.response}")
+        mem.write_latency = 8
+        await bench.wait(100)
+        env.check_answers()
+        lost = env.stats.lost_counts(single)
+        hits, carried = env.stats.totals(single)
+        bench.check(lost.packets > 0, f"the failed record of flow {single} carried no packets")
+        seen = carried.packets - lost.packets
+        bench.check(carried.pair() == hits.pair(),
+                    f"flow {single}: {hits.pair()} packets and bytes hit, the host saw {seen} packets in records "
+                    f"and the flush, and {lost.packets} went with the failed record")
+        await env.check_registers("after the single flow's failed record")
+
+        # the whole flow set under keys, with flushes beside the sweep
+        env.keys(rules_of(tree, FLOWS), rate=0.3, miss_ratio=0.05)
+        window = export.base + 20 * RECORD_BYTES
+        mem.fail_writes(low=window, high=window + 4 * RECORD_BYTES)
+        by_id = mem.fail_writes(awid=AXI_ID_EXPORT, skip=2, every=3, count=20)
+        run = mem.fail_writes(awid=AXI_ID_EXPORT, skip=60, count=5, resp=RESP_DECERR)
+        for round_index in range(30):
+            await bench.wait(rng.randrange(600, 1400))
+            env.submit([flush(rng.choice(FLOWS)) for _ in range(rng.randrange(1, 3))])
+            if round_index % 4 == 3:
+                await env.check_registers(f"round {round_index}")
+                await env.regs.write(regmap.IRQ_STATUS, regmap.IRQ_EXP_WRITE_ERROR | regmap.IRQ_EXPORT)
+                if round_index % 8 == 7:
+                    await env.regs.write(regmap.IRQ_ENABLE, rng.choice((regmap.IRQ_WRITE_ERRORS, regmap.IRQ_ALL, 0)))
+        env.stop_keys()
+        await env.regs.write(regmap.SWEEP_PERIOD, 1)
+        await env.drain(limit=20_000)
+        await bench.wait(3000)
+        await env.check_registers("after the failing passes")
+        bench.check(export.written > export.size, f"{export.written} records, the ring of {export.size} never "
+                                                  "wrapped")
+        bench.check(len(by_id.failed) >= 20 and len(run.failed) == 5,
+                    f"{len(by_id.failed)} records failed by ID and {len(run.failed)} back to back")
+        await finish(env, self, FLOWS)
+
+
+@pyuvm.test()
+class ReadWriteErrorTest(WriteErrorTest):
+    """Read-back data bursts answered with error responses among keys and table writes: by buffer range,
+    by ID back to back across the two bursts of overflow reads and across consecutive reads, and one in
+    four. Each READ with a failed burst completes with BUS_ERROR after writing every burst,
+    READ_WR_ERRORS counts bursts, and later reads return the model's rows."""
+
+    budget = 100_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        mem = env.mem
+        rng = random.Random(env.seed * 17 + 3)
+        await env.setup(irq=regmap.IRQ_READ_WRITE_ERROR)
+        buffers = ReadBuffers(env, base=0x200000)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys(rules_of(tree, FLOWS), rate=0.7, miss_ratio=0.1)
+
+        def targets():
+            flow = rng.choice(FLOWS)
+            _, row, slot = tree.rules[flow]
+            return [(0, 0, 0, 0), (0, 1, rng.randrange(2), 0), (0, READ_LEVEL_LEAF, row, slot),
+                    (0, READ_LEVEL_COUNTER, flow, 0), (0, READ_LEVEL_MAP, 0, 0),
+                    (0, READ_LEVEL_OVERFLOW, rng.randrange(cfg.ovf_entries), 0)]
+
+        ranged = mem.fail_writes(low=buffers.base + 8 * buffers.stride, high=buffers.base + 12 * buffers.stride,
+                                 awid=AXI_ID_READ)
+        by_id = mem.fail_writes(awid=AXI_ID_READ, skip=30, every=4, count=12)
+        run = mem.fail_writes(awid=AXI_ID_READ, skip=30, count=6, resp=RESP_DECERR)
+        records = []
+        for round_index in range(16):
+            for tree_index, level, row, slot in rng.sample(targets(), 4):
+                records.append(buffers.command(tree_index, level, row, slot, rng.randrange(2),
+                                               odd=rng.random() < 0.5))
+            env.submit([tree.rewrite(rng.choice(FLOWS)) for _ in range(3)])
+            await bench.wait(rng.randrange(100, 300))
+            if round_index % 4 == 3:
+                await env.wait_commands(limit=20_000)
+                await env.check_registers(f"round {round_index}")
+                await env.regs.write(regmap.IRQ_STATUS, regmap.IRQ_READ_WRITE_ERROR)
+
+        await env.wait_commands(limit=20_000)
+        env.stop_keys()
+        await env.drain(limit=8000)
+        buffers.check_counters()
+        failed = [record for record in records if record.error_offsets]
+        bench.check(len(ranged.failed) >= 4 and len(by_id.failed) >= 8 and len(run.failed) == 6,
+                    f"bursts failed by range {len(ranged.failed)}, by ID {len(by_id.failed)}, back to back "
+                    f"{len(run.failed)}")
+        await env.check_registers("after the failing reads")
+        bench.check(sum(len(record.error_offsets) for record in records) == len(ranged.failed) + len(by_id.failed)
+                    + len(run.failed), "failed bursts not all matched to their reads")
+
+        # reads after the errors, all answered
+        mem.clear_write_errors()
+        env.keys(rules_of(tree, FLOWS), rate=0.7, miss_ratio=0.1)
+        later = [buffers.command(*target, lane=lane) for lane in (0, 1) for target in targets()]
+        await env.wait_commands(limit=20_000)
+        env.stop_keys()
+        await env.drain(limit=8000)
+        buffers.check_counters()
+        bench.check(all(record.done and not record.error_offsets for record in later),
+                    "a read after the errors did not complete cleanly")
+        self.logger.info("reads checked by kind: %s; %d of %d reads failed", buffers.summary(), len(failed),
+                         len(records))
+        await finish(env, self, FLOWS, buffers)
+
+
+@pyuvm.test()
+class MixedWriteErrorTest(WriteErrorTest):
+    """Error responses on all three writers at once on a throttled write channel that takes addresses only
+    once data waits: a run of back-to-back failures whatever the writer, one write in seven, and the
+    whole completion ring window; then the block works on as before."""
+
+    budget = 140_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        mem = env.mem
+        rng = random.Random(env.seed * 19 + 7)
+        mem.aw_ready_p = 0.6
+        mem.w_ready_p = 0.7
+        mem.aw_after_w = True
+        await env.setup(sweep=200, irq=regmap.IRQ_WRITE_ERRORS)
+        buffers = ReadBuffers(env, base=0x300000)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        env.keys(rules_of(tree, FLOWS), rate=0.3, miss_ratio=0.05)
+        await bench.wait(1000)
+
+        runs = [mem.fail_writes(skip=25 * index + 10, count=6, resp=(RESP_SLVERR, RESP_DECERR)[index % 2])
+                for index in range(4)]
+        sparse = mem.fail_writes(every=7, skip=3, count=60)
+        for round_index in range(20):
+            commands = [tree.rewrite(rng.choice(FLOWS)) for _ in range(rng.randrange(2, 6))]
+            commands.append(rng.choice((fence(), flush(rng.choice(FLOWS)), nop(), slot_write(cfg.spare, 3, 1))))
+            env.submit(commands)
+            level = rng.choice((0, 1, READ_LEVEL_LEAF, READ_LEVEL_OVERFLOW, READ_LEVEL_MAP))
+            row = rng.randrange(cfg.ovf_entries) if level == READ_LEVEL_OVERFLOW else 0
+            buffers.command(0, level, row, 0, rng.randrange(2))
+            await bench.wait(rng.randrange(150, 450))
+            if round_index % 5 == 4:
+                await env.check_registers(f"round {round_index}")
+                await env.regs.write(regmap.IRQ_STATUS, regmap.IRQ_WRITE_ERRORS)
+        await env.wait_commands(limit=20_000)
+        kinds = {burst.awid for run in runs + [sparse] for burst in run.failed}
+        bench.check(kinds == {AXI_ID_CPL, AXI_ID_READ, AXI_ID_EXPORT}, f"errors reached only the writers {kinds}")
+        bench.check(all(len(run.failed) == 6 for run in runs), "a run of back-to-back errors was cut short")
+        mem.aw_ready_p = mem.w_ready_p = 1.0
+        mem.aw_after_w = False
+        env.stop_keys()
+        await env.drain(limit=20_000)
+        buffers.check_counters()
+        await finish(env, self, FLOWS, buffers)
+
+
+@pyuvm.test()
+class WriteErrorClearTest(WriteErrorTest):
+    """Clears of IRQ_STATUS bits 4 and 5 accepted in the cycles around the cycle in which a completion or
+    export write error is taken: an error taken in the clear's cycle or later sets the bit again and
+    stores its own index or flow in the capture register, an earlier one is cleared with the bit."""
+
+    budget = 120_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        mem = env.mem
+        ring = env.ring
+        regs = env.regs
+        mem.write_latency = RESPONSE_DELAY
+        await env.setup(irq=regmap.IRQ_CPL_WRITE_ERROR | regmap.IRQ_EXP_WRITE_ERROR)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        probe = await regs.write(regmap.IRQ_STATUS, 0)
+        delay = max(probe.addr_done, probe.data_done) - probe.issued
+
+        # completions: bit 4 is set by an earlier error, so only a clear ahead of the new error stores it
+        distances = []
+        for trial in range(14):
+            offset = trial % 7 - 3
+            fail_next_completion(env)
+            await env.run_commands([nop()])
+            before = len(ring.history)
+            fail_next_completion(env)
+            env.submit([nop()])
+            expected = ring.history[before]
+            await bench.wait_until(lambda: expected.written >= 0, 2000, "the completion write")
+            due = expected.written + RESPONSE_DELAY
+            clear = regs.post(RegAccess(True, regmap.IRQ_STATUS, regmap.IRQ_CPL_WRITE_ERROR,
+                                        start=due + 1 + offset - delay))
+            await clear.done.wait()
+            await env.wait_commands()
+            distances.append(expected.response + 1 - max(clear.addr_done, clear.data_done))
+            state = await env.check_registers(f"completion trial {trial}, error taken {distances[-1]:+d} cycles "
+                                              f"from the clear")
+            taken = distances[-1] >= 0
+            bench.check(bool(state.irq_status & regmap.IRQ_CPL_WRITE_ERROR) == taken,
+                        f"trial {trial}: the model keeps bit 4 {not taken} for an error {distances[-1]:+d} cycles "
+                        f"from the clear")
+        self.logger.info("measured: completion errors taken at these cycles from the clear: %s", sorted(distances))
+        bench.check({-1, 0, 1} <= set(distances), f"completion errors fell only {sorted(set(distances))} cycles "
+                                                   "from their clears")
+
+        # export records, one a pass from a single flow hit lightly, every one failed
+        export = env.export
+        env.keys([tree.rule(7)], rate=0.05, lanes=(0,))
+        mem.fail_writes(awid=AXI_ID_EXPORT)
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        distances = []
+        for trial in range(10):
+            offset = trial % 5 - 2
+            count = len(export.writes)
+            await bench.wait_until(lambda: len(export.writes) > count, 20_000, "an export record")
+            write = export.writes[-1]
+            due = write.cycle + RESPONSE_DELAY
+            clear = regs.post(RegAccess(True, regmap.IRQ_STATUS, regmap.IRQ_EXP_WRITE_ERROR,
+                                        start=due + 1 + offset - delay))
+            await clear.done.wait()
+            await bench.wait_until(lambda: write.response >= 0, 400, "the export write response")
+            distances.append(write.response + 1 - max(clear.addr_done, clear.data_done))
+            if len(export.writes) > count + 1:
+                continue
+            await env.check_registers(f"export trial {trial}, error taken {distances[-1]:+d} cycles from the clear")
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        self.logger.info("measured: export errors taken at these cycles from the clear: %s", sorted(distances))
+        bench.check({-1, 0, 1} <= set(distances), f"export errors fell only {sorted(set(distances))} cycles from "
+                                                   "their clears")
+        mem.write_latency = 8
+        await finish(env, self, FLOWS)
