@@ -118,7 +118,8 @@ Second review
      - While a flush is open the sweep skips its flow. Deltas the sweep already holds are added to the
        flush sum and its record is cancelled. A record whose write was issued delays the flush completion
        until its response.
-     - ``FlushHeldRecordTest``, ``FlushIssuedRecordTest``
+     - ``FlushHeldRecordTest``, ``FlushIssuedRecordTest``, ``ExportWriteErrorTest`` (a response with an
+       error)
    * - 13
      - A batch of 32 overflow writes fills a 16-entry mask side FIFO. The parser stalls before the last
        command, the batch can never commit, and the command path hangs.

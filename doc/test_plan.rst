@@ -37,8 +37,8 @@ given).
 
 The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
 ``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT``, ``stats_top_RANDOM_INIT``,
-``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT`` and
-``readback_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
+``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT``,
+``readback_RANDOM_INIT`` and ``write_errors_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
 value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by
 reset shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first
 clock edge, so the asynchronous reset acts on that random state. The unit suites do not set a random
@@ -87,6 +87,10 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_read.py``
+   * - ``write_errors``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_write_errors.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -164,6 +168,20 @@ with a wrong phase or into a full ring. Each test then flushes every flow it hit
 flush completions of each use of a flow must add up to its hits. A record counts towards the use in which
 it reached host memory, or towards the next use when it arrived up to 64 cycles before the flush
 completion, which may be written a few cycles after the flush is done.
+
+The host memory can answer chosen write bursts with SLVERR or DECERR, by address range, by AXI ID or by
+count (skip the first n matches, then fail one in k up to a limit), and it does not store the data of a
+failed burst. The host side of the completion and export rings takes an entry whose write failed as lost
+once its response has been given, checks that host memory still holds what the entry held before, and
+does not read an entry whose last write failed until it has been written again in the current pass. A
+failed record or flush completion still counts towards the counter invariant with the counts that it
+carried on the bus, so counts that come back in a later record or flush break the invariant. The
+``write_errors`` suite replays every write response and every write to IRQ_STATUS and IRQ_ENABLE through
+the model of these registers in ``dv/model/host_writes.py`` and compares IRQ_STATUS, IRQ_ENABLE, the
+write-error counters and capture registers, CMD_COUNT, CMD_ERRORS, ``CPL_TAIL`` and ``EXP_TAIL`` in spans
+with no write response near them, and ``irq`` in every cycle except the two either side of a change that
+the model gives. A capture register is compared only while its IRQ_STATUS bit is set. At the end every
+entry of both rings in host memory must equal the last write to it that received a good response.
 
 The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
 phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
@@ -382,11 +400,19 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - specification
    * - ``regs``
      - ``InterruptTest``
-     - each IRQ_STATUS bit set by its own event and cleared only by a one with the strobe of byte 0,
+     - IRQ_STATUS bits 0 to 3 each set by its own event and cleared only by a one with the strobe of byte 0,
        ``irq`` in the cycle after each write and following IRQ_ENABLE, clears placed from 3 cycles
        before to 5 cycles after completion and export write responses
      - events of every bit, write responses 48 cycles after their data
      - Interrupts section of the specification
+   * - ``regs``
+     - ``WriteErrorRegisterTest``
+     - IRQ_STATUS bits 4 to 6 each set by its own write error and cleared only by its own one, ``irq`` in
+       the cycle after each enable and clear, CPL_WR_ERRORS, EXP_WR_ERRORS, READ_WR_ERRORS, the capture
+       registers held while their bit is set and taken again after a clear, all zero after a reset
+     - a failed completion twice, a failed export record, a failed second burst of an overflow read, a
+       third failed completion after the clear
+     - Interrupts and Write responses sections of the specification
    * - ``regs``
      - ``CounterTest``
      - lane, command and ECC counters, and LANE_KEYS between the results given and the keys taken while
@@ -852,6 +878,44 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - BAD_BATCH for a chained READ and for a READ after one, two and a largest batch of chained writes,
        the batch aborted with no token, reads right before and after a good batch OK
      - bait writes that would turn keys into conflicts if applied, lane 0 stalled for 200 cycles
+     - model
+   * - ``write_errors``
+     - ``CompletionWriteErrorTest``
+     - CPL_TAIL, IRQ_STATUS bits 0, 1 and 4, ``irq``, CPL_WR_ERRORS, CPL_WR_ERR_INDEX, CMD_COUNT and
+       CMD_ERRORS, failed entries keeping their old contents in both passes of the ring, the counts of
+       failed FLUSH completions lost, later commands, keys and flushes correct
+     - 34 rounds of flushes, fences, rejected commands, batches, NOPs and rewrites under keys at 0.6 in
+       both lanes and the sweep, with eight ring indices failed in every pass, one completion in five
+       by ID, four DECERR in a row, and the completion of chosen commands failed
+     - model
+   * - ``write_errors``
+     - ``ExportWriteErrorTest``
+     - EXP_TAIL, IRQ_STATUS bits 3 and 5, ``irq``, EXP_WR_ERRORS and EXP_WR_ERR_FLOW, failed entries
+       keeping their old contents, a FLUSH waiting for the error response of its flow's record and
+       carrying none of its counts, no count of a failed record in a later record or flush
+     - one flow's record failed with responses 200 cycles late, then 32 flows under keys at 0.3 with
+       flushes beside the sweep for over one pass of the ring, four ring indices failed in every pass,
+       one record in three by ID and five DECERR in a row
+     - model
+   * - ``write_errors``
+     - ``ReadWriteErrorTest``
+     - BUS_ERROR for every READ with a failed burst after both bursts were written, READ_WR_ERRORS by
+       burst, IRQ_STATUS bit 6, ``irq``, reads of every kind correct afterwards
+     - 64 reads of every kind among rewrites under keys at 0.7, with four buffers failed, one burst in
+       four by ID and six DECERR in a row across overflow reads and consecutive reads
+     - model
+   * - ``write_errors``
+     - ``MixedWriteErrorTest``
+     - all of the above at once, every writer failed at least once
+     - runs of six failures whatever the writer and one write in seven, on a write channel with AWREADY
+       60 % and only once data waits and WREADY 70 %, keys at 0.3, reads, flushes, fences and the sweep
+     - model
+   * - ``write_errors``
+     - ``WriteErrorClearTest``
+     - an error taken in the cycle of a clear of bit 4 or 5, or later, setting the bit again and storing
+       its own index or flow, an earlier one cleared with the bit
+     - clears placed from 3 cycles before to 3 cycles after completion write errors, and from 2 before
+       to 2 after export write errors, with responses 40 cycles after their data
      - model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
