@@ -136,6 +136,8 @@ class CompletionWriteErrorTest(WriteErrorTest):
                 await env.regs.write(regmap.IRQ_ENABLE, enables[round_index // 6 % len(enables)])
 
         await env.wait_commands(limit=20_000)
+        status = await env.regs.read(regmap.STATUS)
+        bench.check(status & regmap.STATUS_CMD_IDLE, f"STATUS reads {status:#x} once every completion was answered")
         await env.check_registers("after the failing rounds")
         bench.check(len(ring.history) > ring.cpl_size + 8,
                     f"only {len(ring.history)} completions, the ring of {ring.cpl_size} never wrapped past the window")
@@ -152,9 +154,10 @@ class CompletionWriteErrorTest(WriteErrorTest):
 class ExportWriteErrorTest(WriteErrorTest):
     """Export record writes answered with error responses while the sweep runs under keys and flushes:
     one in three by ID, four ring indices back to back in every pass, five DECERR in a row, and the next
-    record of a single flow, whose FLUSH must wait for that record's late error response. EXP_TAIL,
-    IRQ_STATUS, irq, EXP_WR_ERRORS and EXP_WR_ERR_FLOW follow the model, failed entries keep their old
-    contents, and the counts of a failed record reappear in no later record or flush of its flow."""
+    record of a single flow, whose FLUSH must wait for that record's late error response, and the ring
+    held full with failed records in it. EXP_TAIL, IRQ_STATUS, irq, EXP_WR_ERRORS and EXP_WR_ERR_FLOW
+    follow the model, failed entries keep their old contents, and the counts of a failed record reappear
+    in no later record or flush of its flow."""
 
     budget = 200_000
 
@@ -208,6 +211,16 @@ class ExportWriteErrorTest(WriteErrorTest):
                 await env.regs.write(regmap.IRQ_STATUS, regmap.IRQ_EXP_WRITE_ERROR | regmap.IRQ_EXPORT)
                 if round_index % 8 == 7:
                     await env.regs.write(regmap.IRQ_ENABLE, rng.choice((regmap.IRQ_WRITE_ERRORS, regmap.IRQ_ALL, 0)))
+
+        # the ring held full with failed records in it, then taken again
+        export.hold = True
+        held = mem.fail_writes(awid=AXI_ID_EXPORT, every=2, count=40)
+        await bench.wait_until(lambda: export.full, 60_000, "a full export ring")
+        await bench.wait(1500)
+        await env.check_registers("with the ring held full")
+        bench.check(held.failed, "no record failed while the ring filled")
+        export.hold = False
+
         env.stop_keys()
         await env.regs.write(regmap.SWEEP_PERIOD, 1)
         await env.drain(limit=20_000)
