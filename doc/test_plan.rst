@@ -881,9 +881,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - model
    * - ``write_errors``
      - ``CompletionWriteErrorTest``
-     - CPL_TAIL, IRQ_STATUS bits 0, 1 and 4, ``irq``, CPL_WR_ERRORS, CPL_WR_ERR_INDEX, CMD_COUNT and
-       CMD_ERRORS, failed entries keeping their old contents in both passes of the ring, the counts of
-       failed FLUSH completions lost, later commands, keys and flushes correct
+     - CPL_TAIL, IRQ_STATUS bits 0, 1 and 4, ``irq``, CPL_WR_ERRORS, CPL_WR_ERR_INDEX, CMD_COUNT,
+       CMD_ERRORS and ``STATUS.cmd_idle``, failed entries keeping their old contents in both passes of the
+       ring, the counts of failed FLUSH completions lost, later commands, keys, records and flushes correct
      - 34 rounds of flushes, fences, rejected commands, batches, NOPs and rewrites under keys at 0.6 in
        both lanes and the sweep, with eight ring indices failed in every pass, one completion in five
        by ID, four DECERR in a row, and the completion of chosen commands failed
@@ -895,7 +895,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        carrying none of its counts, no count of a failed record in a later record or flush
      - one flow's record failed with responses 200 cycles late, then 32 flows under keys at 0.3 with
        flushes beside the sweep for over one pass of the ring, four ring indices failed in every pass,
-       one record in three by ID and five DECERR in a row
+       one record in three by ID and five DECERR in a row, then the ring held full with one record in two
+       failed
      - model
    * - ``write_errors``
      - ``ReadWriteErrorTest``
