@@ -109,7 +109,6 @@ class RingDriver(Agent):
         self.consumed_since_head = 0
         self.completed = 0
         self.written = 0
-        self.answered = 0
         self.lost = 0
         self.awaiting = deque()
         # indices whose last write failed, which may still hold this pass's phase
@@ -278,30 +277,36 @@ class RingDriver(Agent):
                 continue
             if head.written < 0 and self.cpl_head in self.stale:
                 return
-            dw0 = int.from_bytes(entry[0:4], "little")
-            if (dw0 >> 31) != self.cpl_phase:
+            if (entry[3] >> 7) != self.cpl_phase:
                 return
             expected = self.expected.popleft()
-            cmd_id = dw0 & 0xFFFF
-            status = (dw0 >> 16) & 0xFF
-            opcode = (dw0 >> 24) & 0x7F
-            where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
-            if cmd_id != expected.cmd_id:
-                self.fail(f"{where}: command id {cmd_id:#06x}, completions out of ring order")
-            if opcode != expected.opcode:
-                self.fail(f"{where}: opcode {opcode:#x}, command opcode {expected.opcode:#x}")
-            if status != expected.status:
-                message = f"{where}: status {status:#04x}, expected {expected.status:#04x}"
-                if self.strict_status:
-                    self.fail(message)
-                self.status_mismatches.append(message)
-            if self.on_counts is not None and opcode == OPCODE_FLUSH and status == 0:
-                self.on_counts(expected, entry)
-            elif any(entry[4:]):
-                self.fail(f"{where}: packets and bytes fields are not zero")
+            self._check_entry(expected, entry)
             if expected.written < 0:
-                self.fail(f"{where}: found in host memory but its write was not seen")
+                self.fail(f"completion {self.cpl_head} for command {expected.cmd_id:#06x}: found in host memory "
+                          f"but its write was not seen")
             self._consume(expected)
+
+    def _check_entry(self, expected, entry):
+        dw0 = int.from_bytes(entry[0:4], "little")
+        cmd_id = dw0 & 0xFFFF
+        status = (dw0 >> 16) & 0xFF
+        opcode = (dw0 >> 24) & 0x7F
+        where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
+        if (dw0 >> 31) != self.cpl_phase:
+            self.fail(f"{where}: phase {dw0 >> 31}, expected {self.cpl_phase}")
+        if cmd_id != expected.cmd_id:
+            self.fail(f"{where}: command id {cmd_id:#06x}, completions out of ring order")
+        if opcode != expected.opcode:
+            self.fail(f"{where}: opcode {opcode:#x}, command opcode {expected.opcode:#x}")
+        if status != expected.status:
+            message = f"{where}: status {status:#04x}, expected {expected.status:#04x}"
+            if self.strict_status:
+                self.fail(message)
+            self.status_mismatches.append(message)
+        if self.on_counts is not None and opcode == OPCODE_FLUSH and status == 0:
+            self.on_counts(expected, entry)
+        elif any(entry[4:]):
+            self.fail(f"{where}: packets and bytes fields are not zero")
 
     def _consume(self, expected):
         expected.completed = self.bench.cycle
@@ -317,14 +322,13 @@ class RingDriver(Agent):
 
     # A completion whose write was answered with an error never reaches host memory. The host takes it
     # as lost once CPL_TAIL has passed it, which it learns from the write response, and the entry must
-    # still hold what it held before.
+    # still hold what it held before. What the block sent is checked as if it had arrived.
     def _take_lost(self, expected, entry):
         where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
         if bytes(entry) != expected.kept:
             self.fail(f"{where}: its write failed, but host memory changed from {expected.kept.hex()} to "
                       f"{bytes(entry).hex()}")
-        if self.on_counts is not None and expected.opcode == OPCODE_FLUSH and expected.status == 0:
-            self.on_counts(expected, expected.sent)
+        self._check_entry(expected, expected.sent)
         self.lost += 1
         self._consume(expected)
 
@@ -339,7 +343,6 @@ class RingDriver(Agent):
             self.fail(f"write response for completion {offset // CPL_BYTES}, completion {expected.index} was "
                       f"written first")
         expected.response = cycle
-        self.answered += 1
 
     def _check_fetch(self, addr, length):
         end = self.cmd_base + self.cmd_size * CMD_BYTES
