@@ -169,8 +169,7 @@ class CounterReadTimeTest(CoverTest):
         problems = []
         for round_index, prescale in enumerate((0, 0, 0, 3)):
             if prescale != env.prescale:
-                access = await env.regs.write(TS_PRESCALE, prescale)
-                env.prescale, env.prescale_cycle = prescale, access.data_done
+                await env.regs.write(TS_PRESCALE, prescale)
             lane = round_index % 2
             board = env.scoreboards[lane]
             first = len(board.accepted_log)
