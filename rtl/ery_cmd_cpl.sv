@@ -40,6 +40,7 @@ module ery_cmd_cpl #(
     output logic                                             cpl_written,
     output logic                                             cmd_rejected,
     output logic                                             cpl_write_error,
+    output logic                   [                   15:0] cpl_write_error_index,
     output logic                                             idle
 );
 
@@ -426,13 +427,17 @@ module ery_cmd_cpl #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_written     <= 1'b0;
-      cmd_rejected    <= 1'b0;
-      cpl_write_error <= 1'b0;
+      cpl_written           <= 1'b0;
+      cmd_rejected          <= 1'b0;
+      cpl_write_error       <= 1'b0;
+      cpl_write_error_index <= '0;
     end else begin
       cpl_written     <= b_take;
       cmd_rejected    <= b_take && rejected_q[tail_q[FLAG_W-1:0]];
       cpl_write_error <= b_take && m_axi_bresp[1];
+      if (b_take) begin
+        cpl_write_error_index <= tail_q;
+      end
     end
   end
 
@@ -536,6 +541,16 @@ module ery_cmd_cpl #(
   credit_never_over_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       buf_push |-> ((accept_ptr_q + 1'b1) & ring_mask_q) != reg_cfg.cpl_head);
+
+  write_error_is_a_response :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_write_error |-> cpl_written);
+
+  write_error_names_its_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_take && m_axi_bresp[1]
+      |=> cpl_write_error && cpl_write_error_index == $past(
+      tail_q
+  ));
 `endif
 
 endmodule

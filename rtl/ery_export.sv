@@ -44,7 +44,9 @@ module ery_export #(
     input  logic                                                m_wready,
     input  b_t                                                  m_b,
     input  logic                                                m_bvalid,
-    output logic                                                m_bready
+    output logic                                                m_bready,
+    output logic                                                write_error,
+    output logic          [             FLOW_W-1:0]             write_error_flow
 );
 
   localparam int unsigned BANKS = 2 * LANES;
@@ -57,6 +59,8 @@ module ery_export #(
   localparam int unsigned TERMS = 8;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned SENT_DEPTH = 128;
+  localparam int unsigned SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned INFLIGHT_W = INDEX_W + 1;
   localparam int unsigned RECORD_SHIFT = 5;
@@ -77,6 +81,7 @@ module ery_export #(
   end
 
   typedef ery_pkg::export_term_t term_t;
+  typedef logic [FLOW_W-1:0] flow_t;
 
   typedef struct packed {
     logic                    flush;
@@ -210,6 +215,10 @@ module ery_export #(
   logic [PAGE_W:0] page_sum;
   logic [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
   logic bready_q;
+  logic sent_full;
+  logic sent_empty;
+  logic [SENT_COUNT_W-1:0] sent_count;
+  flow_t sent_head;
 
   // gap requests
   logic [LANES-1:0][GAP_WAIT_W-1:0] gap_wait_q;
@@ -591,7 +600,7 @@ module ery_export #(
 
   // record write
   assign slot_free = (!m_awvalid || m_awready) && (!m_wvalid || m_wready);
-  assign out_pop = !out_empty && slot_free;
+  assign out_pop = !out_empty && slot_free && !sent_full;
 
   assign page_sum = {1'b0, exp_base[HIGH_LSB-1:PAGE_SHIFT]}
       + {1'b0, out_head.index[INDEX_W-1:PAGE_ENTRIES_W]};
@@ -656,15 +665,38 @@ module ery_export #(
     end
   end
 
+  // flows of the records awaiting their responses
+  // export writes return in order on their own ID, so the oldest flow sent is the one answered.
+  // A record waits in the output queue while the queue of sent flows is full.
+  ery_fifo #(
+      .T    (flow_t),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_pop),
+      .push_data(out_head.flow),
+      .full     (sent_full),
+      .pop      (b_take),
+      .pop_data (sent_head),
+      .empty    (sent_empty),
+      .count    (sent_count)
+  );
+
   // write responses
-  // export writes return in order on their own ID, and the response code is not acted on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bready_q <= 1'b0;
       record_written <= 1'b0;
+      write_error <= 1'b0;
+      write_error_flow <= '0;
     end else begin
       bready_q <= 1'b1;
       record_written <= b_take;
+      write_error <= b_take && m_b.resp[1];
+      if (b_take) begin
+        write_error_flow <= sent_head;
+      end
     end
   end
 
@@ -737,7 +769,9 @@ module ery_export #(
   assign gap_bank = gap_bank_q;
 
   logic unused_export;
-  assign unused_export = ^{out_full, out_count, m_b, exp_base[PAGE_SHIFT-1:0]};
+  assign unused_export = ^{
+    out_full, out_count, sent_count, m_b.id, m_b.resp[0], exp_base[PAGE_SHIFT-1:0]
+  };
 
 `ifndef SYNTHESIS
   record_only_into_free_ring_slot :
@@ -796,6 +830,22 @@ module ery_export #(
       m_wvalid && !m_wready |=> m_wvalid && $stable(
       m_w
   ));
+
+  response_of_a_sent_record :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> !sent_empty);
+
+  sent_within_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) INFLIGHT_W'(sent_count) <= inflight_q);
+
+  write_error_names_its_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_take && m_b.resp[1]
+      |=> write_error && write_error_flow == $past(
+      sent_head
+  ));
+
+  write_error_is_a_response :
+  assert property (@(posedge clk) disable iff (!rst_n) write_error |-> record_written);
 `endif
 
 endmodule

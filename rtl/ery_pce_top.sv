@@ -107,6 +107,7 @@ module ery_pce_top #(
   logic [15:0] cpl_credit;
   logic cpl_accepted;
   logic cpl_write_error;
+  logic [15:0] cpl_write_error_index;
   logic [15:0] cmd_head;
   logic [15:0] cpl_tail;
   logic cpl_written;
@@ -128,6 +129,7 @@ module ery_pce_top #(
   logic read_done_valid;
   logic [ery_pkg::CPL_TAG_W-1:0] read_done_tag;
   logic read_done_error;
+  logic read_write_error;
 
   logic [LANES-1:0] init_done;
   logic all_init_done;
@@ -199,6 +201,8 @@ module ery_pce_top #(
   logic [15:0] exp_tail;
   logic record_written;
   logic export_idle;
+  logic exp_write_error;
+  logic [ery_pkg::FLOW_W-1:0] exp_write_error_flow;
 
   ery_pkg::axi_aw_t [WRITE_CLIENTS-1:0] client_aw;
   logic [WRITE_CLIENTS-1:0] client_awvalid;
@@ -266,12 +270,17 @@ module ery_pce_top #(
     reg_status.cpl_written = cpl_written;
     reg_status.cmd_rejected = cmd_rejected;
     reg_status.cmd_completed = cpl_written;
+    reg_status.cpl_write_error = cpl_write_error;
+    reg_status.cpl_write_error_index = cpl_write_error_index;
     reg_status.cmd_idle = fetch_idle && parse_idle && cpl_idle;
     reg_status.live_mask0 = live_mask[0];
     reg_status.live_mask1 = live_mask[1];
     reg_status.exp_tail = exp_tail;
     reg_status.export_idle = export_idle;
     reg_status.record_written = record_written;
+    reg_status.exp_write_error = exp_write_error;
+    reg_status.exp_write_error_flow = exp_write_error_flow;
+    reg_status.read_write_error = read_write_error;
     reg_status.elog_entries = elog_status.entries;
     reg_status.elog_dropped = elog_status.dropped;
     reg_status.elog_loc = elog_status.loc;
@@ -361,50 +370,50 @@ module ery_pce_top #(
   );
 
   // completions
-  // no flush completes yet, because the flow counters that a flush reads are not built
   ery_cmd_cpl #(
       .CFG(CFG)
   ) u_cmd_cpl (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .reg_cfg          (reg_cfg),
-      .cpl_valid        (cpl_valid),
-      .cpl_ready        (cpl_ready),
-      .cpl_data         (cpl_data),
-      .release_valid    (release_valid),
-      .release_i        (release_token),
-      .flush_done_valid (flush_done_valid),
-      .flush_done_counts(flush_done_counts),
-      .read_done_valid  (read_done_valid),
-      .read_done_tag    (read_done_tag),
-      .read_done_error  (read_done_error),
-      .barrier_done     (barrier_done),
-      .m_axi_awid       (client_aw[CLIENT_CPL].id),
-      .m_axi_awaddr     (client_aw[CLIENT_CPL].addr),
-      .m_axi_awlen      (client_aw[CLIENT_CPL].len),
-      .m_axi_awsize     (client_aw[CLIENT_CPL].size),
-      .m_axi_awburst    (client_aw[CLIENT_CPL].burst),
-      .m_axi_awlock     (client_aw[CLIENT_CPL].lock),
-      .m_axi_awcache    (client_aw[CLIENT_CPL].cache),
-      .m_axi_awprot     (client_aw[CLIENT_CPL].prot),
-      .m_axi_awvalid    (client_awvalid[CLIENT_CPL]),
-      .m_axi_awready    (client_awready[CLIENT_CPL]),
-      .m_axi_wdata      (client_w[CLIENT_CPL].data),
-      .m_axi_wstrb      (client_w[CLIENT_CPL].strb),
-      .m_axi_wlast      (client_w[CLIENT_CPL].last),
-      .m_axi_wvalid     (client_wvalid[CLIENT_CPL]),
-      .m_axi_wready     (client_wready[CLIENT_CPL]),
-      .m_axi_bid        (client_b.id),
-      .m_axi_bresp      (client_b.resp),
-      .m_axi_bvalid     (client_bvalid[CLIENT_CPL]),
-      .m_axi_bready     (client_bready[CLIENT_CPL]),
-      .cpl_credit       (cpl_credit),
-      .cpl_accepted     (cpl_accepted),
-      .cpl_tail         (cpl_tail),
-      .cpl_written      (cpl_written),
-      .cmd_rejected     (cmd_rejected),
-      .cpl_write_error  (cpl_write_error),
-      .idle             (cpl_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .reg_cfg              (reg_cfg),
+      .cpl_valid            (cpl_valid),
+      .cpl_ready            (cpl_ready),
+      .cpl_data             (cpl_data),
+      .release_valid        (release_valid),
+      .release_i            (release_token),
+      .flush_done_valid     (flush_done_valid),
+      .flush_done_counts    (flush_done_counts),
+      .read_done_valid      (read_done_valid),
+      .read_done_tag        (read_done_tag),
+      .read_done_error      (read_done_error),
+      .barrier_done         (barrier_done),
+      .m_axi_awid           (client_aw[CLIENT_CPL].id),
+      .m_axi_awaddr         (client_aw[CLIENT_CPL].addr),
+      .m_axi_awlen          (client_aw[CLIENT_CPL].len),
+      .m_axi_awsize         (client_aw[CLIENT_CPL].size),
+      .m_axi_awburst        (client_aw[CLIENT_CPL].burst),
+      .m_axi_awlock         (client_aw[CLIENT_CPL].lock),
+      .m_axi_awcache        (client_aw[CLIENT_CPL].cache),
+      .m_axi_awprot         (client_aw[CLIENT_CPL].prot),
+      .m_axi_awvalid        (client_awvalid[CLIENT_CPL]),
+      .m_axi_awready        (client_awready[CLIENT_CPL]),
+      .m_axi_wdata          (client_w[CLIENT_CPL].data),
+      .m_axi_wstrb          (client_w[CLIENT_CPL].strb),
+      .m_axi_wlast          (client_w[CLIENT_CPL].last),
+      .m_axi_wvalid         (client_wvalid[CLIENT_CPL]),
+      .m_axi_wready         (client_wready[CLIENT_CPL]),
+      .m_axi_bid            (client_b.id),
+      .m_axi_bresp          (client_b.resp),
+      .m_axi_bvalid         (client_bvalid[CLIENT_CPL]),
+      .m_axi_bready         (client_bready[CLIENT_CPL]),
+      .cpl_credit           (cpl_credit),
+      .cpl_accepted         (cpl_accepted),
+      .cpl_tail             (cpl_tail),
+      .cpl_written          (cpl_written),
+      .cmd_rejected         (cmd_rejected),
+      .cpl_write_error      (cpl_write_error),
+      .cpl_write_error_index(cpl_write_error_index),
+      .idle                 (cpl_idle)
   );
 
   // read-back
@@ -434,6 +443,7 @@ module ery_pce_top #(
       .read_done_valid   (read_done_valid),
       .read_done_tag     (read_done_tag),
       .read_done_error   (read_done_error),
+      .write_error       (read_write_error),
       .err_valid         (read_event_valid),
       .err_loc           (read_event_loc)
   );
@@ -477,7 +487,9 @@ module ery_pce_top #(
       .m_wready         (client_wready[CLIENT_EXPORT]),
       .m_b              (client_b),
       .m_bvalid         (client_bvalid[CLIENT_EXPORT]),
-      .m_bready         (client_bready[CLIENT_EXPORT])
+      .m_bready         (client_bready[CLIENT_EXPORT]),
+      .write_error      (exp_write_error),
+      .write_error_flow (exp_write_error_flow)
   );
 
   // write channel
@@ -710,9 +722,8 @@ module ery_pce_top #(
   assign m0_res_tvalid  = res_tvalid_held[0] && rst_n_sync;
   assign m1_res_tvalid  = res_tvalid_held[1] && rst_n_sync;
 
-  // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse, and a
-  // completion write error has no status field yet
-  assign unused_status  = ^{cmd_doorbell, cpl_doorbell, cpl_write_error};
+  // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse
+  assign unused_status  = ^{cmd_doorbell, cpl_doorbell};
 
 `ifndef SYNTHESIS
   tokens_enter_both_lanes :

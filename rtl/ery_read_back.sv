@@ -33,6 +33,7 @@ module ery_read_back #(
     output logic                                   read_done_valid,
     output logic          [ery_pkg::CPL_TAG_W-1:0] read_done_tag,
     output logic                                   read_done_error,
+    output logic                                   write_error,
     output logic                                   err_valid,
     output elog_loc_t                              err_loc
 );
@@ -184,6 +185,7 @@ module ery_read_back #(
   logic                                   read_done_valid_q;
   logic         [ ery_pkg::CPL_TAG_W-1:0] read_done_tag_q;
   logic                                   read_done_error_q;
+  logic                                   write_error_q;
 
   // allocation, lowest free entry
   assign read_req_ready = !(&entry_valid_q);
@@ -575,9 +577,11 @@ module ery_read_back #(
     if (!rst_n) begin
       bready_q <= 1'b0;
       read_done_valid_q <= 1'b0;
+      write_error_q <= 1'b0;
     end else begin
       bready_q <= 1'b1;
       read_done_valid_q <= b_take && response_head.last;
+      write_error_q <= b_take && b_error;
     end
   end
 
@@ -599,6 +603,7 @@ module ery_read_back #(
   assign read_done_valid = read_done_valid_q;
   assign read_done_tag = read_done_tag_q;
   assign read_done_error = read_done_error_q;
+  assign write_error = write_error_q;
 
   logic unused_read_back;
   assign unused_read_back = ^{
@@ -694,6 +699,12 @@ module ery_read_back #(
       beat_odd_q <= !beat_odd_q;
     end
   end
+
+  write_error_of_a_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take && b_error |=> write_error);
+
+  write_error_only_on_response :
+  assert property (@(posedge clk) disable iff (!rst_n) write_error |-> $past(b_take));
 
   bursts_of_two_beats :
   assert property (@(posedge clk) disable iff (!rst_n) m_wvalid |-> m_w.last == beat_odd_q);

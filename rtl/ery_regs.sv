@@ -37,8 +37,10 @@ module ery_regs #(
   import ery_pkg::*;
 
   localparam int unsigned STRB_W = DATA_W / 8;
-  localparam int unsigned IRQ_W = 4;
-  localparam int unsigned IRQ_SOURCES = 4;
+  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_SOURCES = 7;
+  localparam int unsigned IRQ_CPL_WRITE_ERROR = 4;
+  localparam int unsigned IRQ_EXP_WRITE_ERROR = 5;
   localparam int unsigned EVENTS = 5;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -82,6 +84,11 @@ module ery_regs #(
   localparam logic [ADDR_W-1:0] REG_CMD_ERRORS = 12'h144;
   localparam logic [ADDR_W-1:0] REG_ECC_CORRECTED = 12'h148;
   localparam logic [ADDR_W-1:0] REG_ECC_UNCORRECTED = 12'h14C;
+  localparam logic [ADDR_W-1:0] REG_CPL_WR_ERRORS = 12'h150;
+  localparam logic [ADDR_W-1:0] REG_EXP_WR_ERRORS = 12'h154;
+  localparam logic [ADDR_W-1:0] REG_READ_WR_ERRORS = 12'h158;
+  localparam logic [ADDR_W-1:0] REG_CPL_WR_ERR_INDEX = 12'h15C;
+  localparam logic [ADDR_W-1:0] REG_EXP_WR_ERR_FLOW = 12'h160;
   localparam logic [ADDR_W-1:0] REG_ELOG_STATUS = 12'h200;
   localparam logic [ADDR_W-1:0] REG_ELOG_POP = 12'h204;
   localparam logic [ADDR_W-1:0] REG_ELOG_LOC = 12'h208;
@@ -158,6 +165,11 @@ module ery_regs #(
   lane_counts_t lane_count_q;
   logic [DATA_W-1:0] cmd_count_q;
   logic [DATA_W-1:0] cmd_errors_q;
+  logic [DATA_W-1:0] cpl_write_errors_q;
+  logic [DATA_W-1:0] exp_write_errors_q;
+  logic [DATA_W-1:0] read_write_errors_q;
+  logic [15:0] cpl_write_error_index_q;
+  logic [15:0] exp_write_error_flow_q;
   logic cmd_doorbell_q;
   logic cpl_doorbell_q;
 
@@ -242,7 +254,7 @@ module ery_regs #(
       REG_EXP_BASE_HI: write_old = exp_base_hi_q;
       REG_EXP_SIZE: write_old = {27'd0, exp_size_q};
       REG_EXP_HEAD: write_old = {16'd0, exp_head_q};
-      REG_IRQ_ENABLE: write_old = {28'd0, irq_enable_q};
+      REG_IRQ_ENABLE: write_old = DATA_W'(irq_enable_q);
       REG_SCRUB_PERIOD: write_old = scrub_period_q;
       REG_SWEEP_PERIOD: write_old = sweep_period_q;
       REG_TS_PRESCALE: write_old = ts_prescale_q;
@@ -254,7 +266,13 @@ module ery_regs #(
 
   // interrupt status
   assign irq_set = {
-    status_i.record_written, status_i.elog_event, status_i.cmd_rejected, status_i.cpl_written
+    status_i.read_write_error,
+    status_i.exp_write_error,
+    status_i.cpl_write_error,
+    status_i.record_written,
+    status_i.elog_event,
+    status_i.cmd_rejected,
+    status_i.cpl_written
   };
   assign irq_clear = (write_fire && write_addr == REG_IRQ_STATUS)
       ? (s_axil_wdata[IRQ_SOURCES-1:0] & {IRQ_SOURCES{s_axil_wstrb[0]}})
@@ -414,6 +432,31 @@ module ery_regs #(
     end
   end
 
+  // write-response errors
+  // a capture register takes the first error after its status bit was cleared, and an error in
+  // the cycle of the clear counts as the first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_write_errors_q      <= '0;
+      exp_write_errors_q      <= '0;
+      read_write_errors_q     <= '0;
+      cpl_write_error_index_q <= '0;
+      exp_write_error_flow_q  <= '0;
+    end else begin
+      if (status_i.cpl_write_error) cpl_write_errors_q <= cpl_write_errors_q + 1'b1;
+      if (status_i.exp_write_error) exp_write_errors_q <= exp_write_errors_q + 1'b1;
+      if (status_i.read_write_error) read_write_errors_q <= read_write_errors_q + 1'b1;
+      if (status_i.cpl_write_error && (!irq_status_q[IRQ_CPL_WRITE_ERROR]
+          || irq_clear[IRQ_CPL_WRITE_ERROR])) begin
+        cpl_write_error_index_q <= status_i.cpl_write_error_index;
+      end
+      if (status_i.exp_write_error && (!irq_status_q[IRQ_EXP_WRITE_ERROR]
+          || irq_clear[IRQ_EXP_WRITE_ERROR])) begin
+        exp_write_error_flow_q <= status_i.exp_write_error_flow;
+      end
+    end
+  end
+
   // counter order within a lane block: keys, hits, misses, errors, tokens
   function automatic logic lane_event(lane_events_t events, int unsigned event_index);
     unique case (event_index)
@@ -465,6 +508,11 @@ module ery_regs #(
       REG_CMD_ERRORS: read_value = cmd_errors_q;
       REG_ECC_CORRECTED: read_value = status_i.ecc_corrected;
       REG_ECC_UNCORRECTED: read_value = status_i.ecc_uncorrected;
+      REG_CPL_WR_ERRORS: read_value = cpl_write_errors_q;
+      REG_EXP_WR_ERRORS: read_value = exp_write_errors_q;
+      REG_READ_WR_ERRORS: read_value = read_write_errors_q;
+      REG_CPL_WR_ERR_INDEX: read_value = {16'd0, cpl_write_error_index_q};
+      REG_EXP_WR_ERR_FLOW: read_value = {16'd0, exp_write_error_flow_q};
       REG_ELOG_STATUS: read_value = {status_i.elog_dropped, 11'd0, status_i.elog_entries};
       REG_ELOG_LOC: read_value = status_i.elog_loc;
       REG_ELOG_COUNT: read_value = {16'd0, status_i.elog_count};
@@ -572,6 +620,20 @@ module ery_regs #(
         irq_status_q[source] && !irq_clear[source] |=> irq_status_q[source])
     else $error("ery_regs: interrupt status %0d dropped without a clear", source);
   end
+
+  cpl_error_index_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_status_q[IRQ_CPL_WRITE_ERROR] && !irq_clear[IRQ_CPL_WRITE_ERROR] |=> $stable(
+      cpl_write_error_index_q
+  ))
+  else $error("ery_regs: completion error index changed while its status bit was set");
+
+  exp_error_flow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_status_q[IRQ_EXP_WRITE_ERROR] && !irq_clear[IRQ_EXP_WRITE_ERROR] |=> $stable(
+      exp_write_error_flow_q
+  ))
+  else $error("ery_regs: export error flow changed while its status bit was set");
 `endif
 
 endmodule
