@@ -470,8 +470,8 @@ lets admission take as many keys as a window that also spans the burst lends to 
 of 297.6 Mpps is 0.518 keys a cycle at 575 MHz. Bursts of 100 cycles with gaps of 93 cycles offer it,
 and at N = 8 they need 30 keys of room at reduced size (B = 16) and 78 at full size (B = 64).
 
-A statistics request is granted within 4·M ticks, because it
-can see two opportunities of the other parity go by and yield one of its own to an overdue scrub.
+A statistics request is granted within 4·M ticks, because it can see two opportunities of the other
+parity go by and yield one of its own to an overdue scrub.
 
 Lookup
 ------
@@ -1126,8 +1126,8 @@ largest batch, that last command is never fetched and the command path hangs.
 The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
 its completions in the buffer. ``CPL_TAIL`` advances when a completion write receives its response.
 Completion writes are single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both
-halves of ``wdata`` and the strobes set on the half that the address selects. A completion write that receives an error
-response is handled as `Write responses`_ describes.
+halves of ``wdata`` and the strobes set on the half that the address selects. A completion write that
+receives an error response is handled as `Write responses`_ describes.
 
 Flow statistics and export
 --------------------------
@@ -1223,8 +1223,9 @@ times lie within 2^31 timestamp ticks of one another.
      - zero
 
 A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
-``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response,
-whatever its response code (see `Write responses`_), and IRQ_STATUS bit 3 is set then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response, whatever its response code
+(see `Write responses`_), and IRQ_STATUS bit 3 is set then. The ring is full when (``EXP_TAIL`` + 1 + w)
+mod size equals ``EXP_HEAD``, where w counts the
 records issued and not yet answered, so a record never overwrites an entry the host has not consumed.
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
@@ -1525,7 +1526,7 @@ therefore ignored.
      - RO
      - 0
      - [15:0] producer index
-      * - 0x0A0
+   * - 0x0A0
      - IRQ_STATUS
      - W1C
      - 0
@@ -1536,7 +1537,7 @@ therefore ignored.
      - RW
      - 0
      - [6:0], bits as in IRQ_STATUS
-      * - 0x0C0
+   * - 0x0C0
      - SCRUB_PERIOD
      - RW
      - 0x400
@@ -1595,7 +1596,7 @@ therefore ignored.
      - ECC_UNCORRECTED
      - RO
      - 0
-          - uncorrectable events, repeats and dropped events included
+     - uncorrectable events, repeats and dropped events included
    * - 0x150
      - CPL_WR_ERRORS
      - RO
@@ -1669,8 +1670,9 @@ Interrupts
 ~~~~~~~~~~
 
 An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
-0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle in
-which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
+0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and
+bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle
+in which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
 while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
 register of its own, so it follows a write to either in the cycle after the write is accepted.
 
@@ -1685,7 +1687,7 @@ register of its own, so it follows a write to either in the cycle after the writ
      - a completion with a status other than OK receives its response
    * - 2
      - the error log adds an entry or drops an event
-      * - 3
+   * - 3
      - an export record write receives its response
    * - 4
      - a completion write receives an error response
@@ -1713,7 +1715,9 @@ reserves room for every response when it issues the request.
 The write channel carries one burst at a time. A burst's address and all of its data beats leave before
 the next burst's address, and completions, read-back data and export records take turns in round-robin
 order when more than one is waiting. The first ``wvalid`` of a burst never waits for ``awready``, so a
-slave may hold ``awready`` low until it sees the burst's data.
+slave may hold ``awready`` low until it sees the burst's data. At most 128 completion writes and 128
+export record writes await their responses at a time, and a further write of either kind waits for a
+response.
 
 Write responses
 ~~~~~~~~~~~~~~~
@@ -1739,18 +1743,20 @@ addition:
        stated above.
 
 Taken as a good response means that ``CPL_TAIL`` and ``EXP_TAIL`` advance past the entry, IRQ_STATUS
-bits 0, 1 and 3 are set, ``CMD_COUNT`` and ``CMD_ERRORS`` count the completion, and a FLUSH
-waiting for the response of an export record stops waiting. The write-error counters count in the cycle
-in which their IRQ_STATUS bit takes the event. The command whose completion failed keeps
-its effect, and the counts of a failed FLUSH completion are lost with it. The counts of a failed export
+bits 0, 1 and 3 are set, ``CMD_COUNT`` and ``CMD_ERRORS`` count the completion, and a FLUSH waiting for
+the response of an export record stops waiting. The write-error counters count in the cycle in which
+their IRQ_STATUS bit takes the event. The command whose completion failed keeps its effect, and the
+counts of a failed FLUSH completion are lost with it. The counts of a failed export
 record were cleared from the counters when the sweep read them, so they are lost too, and a later
 record or flush of the flow does not carry them.
 
 The host memory at a failed entry keeps its old contents. Because the phase bit of every completion and
 record toggles at each wrap of its ring, that entry normally holds the phase of the previous pass, or
 the host's own initial value, and the host can tell it from a written entry. A capture register keeps
-its value until software clears its IRQ_STATUS bit. An error taken in the cycle in which the clearing
-write is accepted sets the bit again and stores its own index.
+its value while its IRQ_STATUS bit is set, so it names the first failed write since the bit was last
+cleared. Clearing the bit leaves the value in place until the next error response of that kind stores
+its own index. An error taken in the cycle in which the clearing write is accepted sets the bit again and
+stores its own index. Only reset returns a capture register to zero.
 
 Ordering
 --------
