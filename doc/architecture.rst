@@ -343,6 +343,17 @@ round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its ad
 beat, the address and data are registered on the way out, and responses return to their client by ID
 with ``bready`` held high, because every client reserves room for its responses before it issues.
 
+A write response with ``bresp`` bit 1 set is taken like any other, and its client also registers a
+write-error pulse in the cycle after the handshake. The completion writer sends the ring index of the
+answered entry with its pulse. The export unit sends the flow of the answered record, which it keeps in
+a 128-entry queue of the records sent on the channel, since export responses return in order. A record
+waits in the output queue while that queue is full, so at most 128 records await their responses.
+Read-back sends one pulse for each burst, beside the BUS_ERROR it already reports to the completion
+writer. The pulses and values cross to the registers in the register status struct, and there each
+pulse counts, sets its interrupt status bit and, when that bit is clear or being cleared, loads the
+capture register, all at one clock edge. The errors therefore reach IRQ_STATUS in the same cycle as the
+completion and record events of the same responses.
+
 Read-back
 ---------
 
