@@ -42,6 +42,8 @@ module ery_cmd_cpl_tb #(
     output logic         cpl_accepted,
     output logic [ 15:0] cpl_tail,
     output logic         cpl_written,
+    output logic         cpl_write_error,
+    output logic [ 15:0] cpl_write_error_index,
     output logic         idle
 );
 
@@ -52,7 +54,6 @@ module ery_cmd_cpl_tb #(
   ery_pkg::token_exit_t   [1:0] release_i;
   ery_pkg::flush_counts_t       flush_counts;
   logic                         cmd_rejected;
-  logic                         cpl_write_error;
   logic                         awlock;
   logic                   [3:0] awcache;
   logic                   [2:0] awprot;
@@ -86,46 +87,47 @@ module ery_cmd_cpl_tb #(
   ery_cmd_cpl #(
       .CFG(CFG)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_cfg          (reg_cfg),
-      .cpl_valid        (cpl_valid),
-      .cpl_ready        (cpl_ready),
-      .cpl_data         (record),
-      .release_valid    (release_valid),
-      .release_i        (release_i),
-      .flush_done_valid (flush_done_valid),
-      .flush_done_counts(flush_counts),
-      .read_done_valid  (read_done_valid),
-      .read_done_tag    (read_done_tag),
-      .read_done_error  (read_done_error),
-      .barrier_done     (barrier_done),
-      .m_axi_awid       (awid),
-      .m_axi_awaddr     (awaddr),
-      .m_axi_awlen      (awlen),
-      .m_axi_awsize     (awsize),
-      .m_axi_awburst    (awburst),
-      .m_axi_awlock     (awlock),
-      .m_axi_awcache    (awcache),
-      .m_axi_awprot     (awprot),
-      .m_axi_awvalid    (awvalid),
-      .m_axi_awready    (awready),
-      .m_axi_wdata      (wdata),
-      .m_axi_wstrb      (wstrb),
-      .m_axi_wlast      (wlast),
-      .m_axi_wvalid     (wvalid),
-      .m_axi_wready     (wready),
-      .m_axi_bid        (bid),
-      .m_axi_bresp      (bresp),
-      .m_axi_bvalid     (bvalid),
-      .m_axi_bready     (bready),
-      .cpl_credit       (cpl_credit),
-      .cpl_accepted     (cpl_accepted),
-      .cpl_tail         (cpl_tail),
-      .cpl_written      (cpl_written),
-      .cmd_rejected     (cmd_rejected),
-      .cpl_write_error  (cpl_write_error),
-      .idle             (idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .reg_cfg              (reg_cfg),
+      .cpl_valid            (cpl_valid),
+      .cpl_ready            (cpl_ready),
+      .cpl_data             (record),
+      .release_valid        (release_valid),
+      .release_i            (release_i),
+      .flush_done_valid     (flush_done_valid),
+      .flush_done_counts    (flush_counts),
+      .read_done_valid      (read_done_valid),
+      .read_done_tag        (read_done_tag),
+      .read_done_error      (read_done_error),
+      .barrier_done         (barrier_done),
+      .m_axi_awid           (awid),
+      .m_axi_awaddr         (awaddr),
+      .m_axi_awlen          (awlen),
+      .m_axi_awsize         (awsize),
+      .m_axi_awburst        (awburst),
+      .m_axi_awlock         (awlock),
+      .m_axi_awcache        (awcache),
+      .m_axi_awprot         (awprot),
+      .m_axi_awvalid        (awvalid),
+      .m_axi_awready        (awready),
+      .m_axi_wdata          (wdata),
+      .m_axi_wstrb          (wstrb),
+      .m_axi_wlast          (wlast),
+      .m_axi_wvalid         (wvalid),
+      .m_axi_wready         (wready),
+      .m_axi_bid            (bid),
+      .m_axi_bresp          (bresp),
+      .m_axi_bvalid         (bvalid),
+      .m_axi_bready         (bready),
+      .cpl_credit           (cpl_credit),
+      .cpl_accepted         (cpl_accepted),
+      .cpl_tail             (cpl_tail),
+      .cpl_written          (cpl_written),
+      .cmd_rejected         (cmd_rejected),
+      .cpl_write_error      (cpl_write_error),
+      .cpl_write_error_index(cpl_write_error_index),
+      .idle                 (idle)
   );
 
 endmodule

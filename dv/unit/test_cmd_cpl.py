@@ -67,6 +67,12 @@ class CompletionBench:
         self.barrier_due = {}
         self.barriers = 0
         self.barrier_done_pulses = 0
+        # responses draw from their own generator, so that the other traffic does not depend on the error rate
+        self.error_rng = random.Random(seed + SEED_OFFSET + 500)
+        self.error_rate = 0.0
+        self.error_due = None
+        self.error_pulses = 0
+        self.error_responses = 0
 
     async def start(self):
         dut = self.dut
@@ -152,13 +158,33 @@ class CompletionBench:
             self.responses.append(self.cycle + self.latency)
 
     def drive_response(self):
+        """Answer the oldest due write, SLVERR or DECERR at the error rate and OKAY or EXOKAY otherwise."""
         dut = self.dut
+        self.error_due = None
         if self.responses and self.responses[0] <= self.cycle:
             self.responses.popleft()
+            error = self.error_rng.random() < self.error_rate
             dut.bvalid.value = 1
+            dut.bresp.value = self.error_rng.choice((2, 3) if error else (0, 1))
+            if error:
+                self.error_due = self.responded % self.size
+                self.error_responses += 1
             self.responded += 1
         else:
             dut.bvalid.value = 0
+            dut.bresp.value = self.error_rng.choice((0, 2))
+
+    def check_write_error(self):
+        """An error response shows as cpl_write_error one cycle later, with the ring index of its entry."""
+        dut = self.dut
+        error = read(dut.cpl_write_error)
+        if error != (self.error_due is not None):
+            raise CheckError(f"cpl_write_error is {error} in cycle {self.cycle}, expected an error for entry "
+                             f"{self.error_due}")
+        if error and read(dut.cpl_write_error_index) != self.error_due:
+            raise CheckError(f"cpl_write_error_index is {read(dut.cpl_write_error_index)}, expected "
+                             f"{self.error_due}")
+        self.error_pulses += error
 
     def drive_read_done(self):
         """Answer one due read per cycle, in the random order that the delays give."""
@@ -254,6 +280,7 @@ class CompletionBench:
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
             self.accepted_pulses += read(dut.cpl_accepted)
+            self.check_write_error()
             if read(dut.barrier_done):
                 if self.barrier_open is None or self.barrier_due[self.barrier_open]:
                     raise CheckError(f"barrier_done with fence or flush {self.barrier_open} still waiting for "
@@ -306,6 +333,7 @@ class CompletionBench:
             self.cycle += 1
             self.written_pulses += read(dut.cpl_written)
             self.accepted_pulses += read(dut.cpl_accepted)
+            self.check_write_error()
             self.drive_response()
             self.drive_read_done()
             self.drive_barrier_events()
@@ -320,7 +348,10 @@ class CompletionBench:
         if self.accepted_pulses != total + self.pairs:
             raise CheckError(f"{self.accepted_pulses} cpl_accepted pulses for {total} records, {self.pairs} of them "
                              f"overflow pairs")
-        dut._log.info(f"{total} completions, at most {self.peak_unconsumed} unconsumed")
+        if self.error_pulses != self.error_responses:
+            raise CheckError(f"{self.error_pulses} cpl_write_error pulses for {self.error_responses} error responses")
+        dut._log.info(f"{total} completions, at most {self.peak_unconsumed} unconsumed, "
+                      f"{self.error_responses} error responses")
 
 
 @cocotb.test()
@@ -432,3 +463,18 @@ async def test_cpl_fences_and_flushes(dut):
     await bench.run(total=2000, hold_range=(0, 30), consume_range=(10, 60), push_rate=0.8)
     if bench.barriers < 10:
         raise CheckError(f"only {bench.barriers} fences and flushes")
+
+
+@cocotb.test()
+async def test_cpl_write_errors(dut):
+    """error responses on completion writes, across ring wraps, with fences, flushes and reads behind them"""
+    bench = CompletionBench(dut, seed=27, base=0x6000, size_log2=8, latency=12)
+    bench.error_rate = 0.3
+    bench.barrier_rate = 0.1
+    bench.barrier_delay = (0, 40)
+    bench.read_rate = 0.1
+    bench.read_delay = (1, 100)
+    await bench.start()
+    await bench.run(total=1500, hold_range=(0, 30), consume_range=(10, 60), push_rate=0.9)
+    if bench.error_responses < 300:
+        raise CheckError(f"only {bench.error_responses} error responses")
