@@ -32,6 +32,7 @@ module ery_read_back_tb #(
     output logic                                        read_done_valid,
     output logic [              ery_pkg::CPL_TAG_W-1:0] read_done_tag,
     output logic                                        read_done_error,
+    output logic                                        write_error,
     output logic                                        err_valid,
     output logic [      $bits(ery_pkg::elog_loc_t)-1:0] err_loc
 );
@@ -69,6 +70,7 @@ module ery_read_back_tb #(
       .read_done_valid   (read_done_valid),
       .read_done_tag     (read_done_tag),
       .read_done_error   (read_done_error),
+      .write_error       (write_error),
       .err_valid         (err_valid),
       .err_loc           (err_loc_s)
   );

@@ -112,6 +112,9 @@ class ReadBackBench:
         self.b_delay = (1, 4)
         self.error_rate = 0.0
         self.forced_responses = deque()
+        self.write_error_due = False
+        self.write_errors = 0
+        self.error_responses = 0
         self.next_tag = 5
         self.next_addr = 0x1_0000_0000
 
@@ -253,10 +256,17 @@ class ReadBackBench:
 
         await ReadOnly()
         if reset:
-            for name in ("awvalid", "wvalid", "bready", "read_done_valid", "err_valid"):
+            for name in ("awvalid", "wvalid", "bready", "read_done_valid", "err_valid", "write_error"):
                 if read(getattr(dut, name)):
                     raise CheckError(f"{name} high during reset")
+            self.write_error_due = False
             return False
+        # an error response of the last cycle shows as write_error in this one
+        if read(dut.write_error) != int(self.write_error_due):
+            raise CheckError(f"cycle {self.cycle}: write_error {read(dut.write_error)}, expected "
+                             f"{int(self.write_error_due)}")
+        self.write_errors += read(dut.write_error)
+        self.write_error_due = False
         if read(dut.awvalid) and awready:
             self.take_address()
         if read(dut.wvalid) and wready:
@@ -265,6 +275,8 @@ class ReadBackBench:
             self.responses.popleft()
             _, read_op, resp, last = response
             read_op.error |= bool(resp & 2)
+            self.write_error_due = bool(resp & 2)
+            self.error_responses += bool(resp & 2)
             if last:
                 read_op.done_due = True
         if read(dut.read_done_valid):
@@ -451,3 +463,8 @@ async def bus_error_on_either_burst(dut):
         bench.forced_responses.append(resp)
         await bench.issue(bench.new_read(0, COUNTER_LEVEL, 0), 5)
         await bench.drain()
+    bench.forced_responses.clear()
+    await bench.step()
+    if bench.write_errors != 6 or bench.error_responses != 6:
+        raise CheckError(f"{bench.write_errors} write_error pulses and {bench.error_responses} error responses, "
+                         f"expected 6 bursts with bit 1 of bresp set")
