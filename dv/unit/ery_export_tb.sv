@@ -43,7 +43,9 @@ module ery_export_tb #(
     input  logic [                                 3:0] bid,
     input  logic [                                 1:0] bresp,
     input  logic                                        bvalid,
-    output logic                                        bready
+    output logic                                        bready,
+    output logic                                        write_error,
+    output logic [                                15:0] write_error_flow
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -91,7 +93,9 @@ module ery_export_tb #(
       .m_wready         (wready),
       .m_b              ('{id: bid, resp: bresp}),
       .m_bvalid         (bvalid),
-      .m_bready         (bready)
+      .m_bready         (bready),
+      .write_error      (write_error),
+      .write_error_flow (write_error_flow)
   );
 
   assign sweep_req_bank = {request[1].bank, request[0].bank};

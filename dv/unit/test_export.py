@@ -85,6 +85,13 @@ class ExportBench:
         self.gap = [None, None]
         self.gap_slots = [set(), set()]
         self.errors = 0
+        # write responses draw from their own generator, so that the other traffic does not depend on the error rate
+        self.error_random = random.Random(seed + SEED_OFFSET + 500)
+        self.error_rate = 0.0
+        self.b_error = False
+        self.error_due = None
+        self.error_responses = 0
+        self.error_flows = []
 
     # helpers
 
@@ -143,8 +150,12 @@ class ExportBench:
             self.w.append(read(dut.wdata))
         while self.aw and self.w:
             self.record(self.aw.popleft(), self.w.popleft())
+        self.check_write_error()
         if read(dut.bvalid):
-            self.b_pending.popleft()
+            _, flow = self.b_pending.popleft()
+            if self.b_error:
+                self.error_due = flow
+                self.error_responses += 1
         if read(dut.flush_done_valid):
             self.flush_complete(read(dut.flush_done_counts))
         self.accepts = []
@@ -157,6 +168,19 @@ class ExportBench:
                 self.accepts.append((lane, bank, flow))
         self.gap_req = read(dut.gap_req)
         self.gap_bank = read(dut.gap_bank)
+
+    def check_write_error(self):
+        """An error response shows as write_error one cycle after its handshake, with the record's flow."""
+        dut = self.dut
+        error = read(dut.write_error)
+        if error != (self.error_due is not None):
+            raise CheckError(f"write_error is {error} in cycle {self.cycle}, expected an error for flow "
+                             f"{self.error_due}")
+        if error:
+            if read(dut.write_error_flow) != self.error_due:
+                raise CheckError(f"write_error_flow is {read(dut.write_error_flow)}, expected {self.error_due}")
+            self.error_flows.append(self.error_due)
+        self.error_due = None
 
     def record(self, address, data):
         expected = BASE + 32 * self.next_index
@@ -295,11 +319,17 @@ class ExportBench:
         # host ring: random ready, in-order responses after a delay, and the consumer index
         dut.awready.value = int(self.random.random() < 0.7)
         dut.wready.value = int(self.random.random() < 0.7)
+        self.b_error = False
         if self.b_pending and self.b_pending[0][0] <= self.cycle:
             dut.bvalid.value = 1
             dut.bid.value = 3
+            if self.error_rate:
+                self.b_error = self.error_random.random() < self.error_rate
+                dut.bresp.value = self.error_random.choice((2, 3) if self.b_error else (0, 1))
         else:
             dut.bvalid.value = 0
+            if self.error_rate:
+                dut.bresp.value = self.error_random.choice((0, 2))
         if self.consume and self.random.random() < 0.3:
             self.head = read(dut.exp_tail)
         dut.exp_head.value = self.head
@@ -546,3 +576,29 @@ async def large_counts_carry_between_chunks(dut):
     for flow in flows:
         if tb.exported[flow] != tb.hits[flow]:
             raise CheckError(f"flow {flow}: exported {tb.exported[flow]}, the rows held {tb.hits[flow]}")
+
+
+@cocotb.test()
+async def write_errors_name_their_flows(dut):
+    """SLVERR and DECERR on record writes, with flushes: each error names its record's flow, and the
+    ring and the flushes move on as after a good response."""
+    tb = await bench(dut, 18)
+    tb.error_rate = 0.5
+    tb.hit_rate = 0.5
+    for round_index in range(10):
+        await tb.run(tb.random.randint(200, 600))
+        flow = tb.random.choice(tb.hot_flows)
+        tb.open_flush(flow, tb.random.choice([0, 3, 40]))
+        for _ in range(5000):
+            await tb.step()
+            if tb.flush["done"]:
+                break
+        else:
+            raise CheckError(f"flush {round_index} of flow {flow} never completed after error responses")
+    await tb.drain()
+    tb.check_totals()
+    await tb.step()
+    if read(dut.exp_tail) != tb.records % (1 << SIZE_LOG2):
+        raise CheckError(f"EXP_TAIL is {read(dut.exp_tail)} after {tb.records} records")
+    if tb.error_responses < 10 or len(tb.error_flows) != tb.error_responses:
+        raise CheckError(f"{len(tb.error_flows)} write_error pulses for {tb.error_responses} error responses")
