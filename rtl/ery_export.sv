@@ -57,22 +57,8 @@ module ery_export #(
   localparam int unsigned PACKETS_W = ery_pkg::EXPORT_PACKETS_W;
   localparam int unsigned BYTES_W = ery_pkg::EXPORT_BYTES_W;
   localparam int unsigned TERMS = 8;
-  localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned SENT_DEPTH = 128;
-  localparam int unsigned SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned INFLIGHT_W = INDEX_W + 1;
-  localparam int unsigned RECORD_SHIFT = 5;
-  localparam int unsigned PAGE_SHIFT = 12;
-  localparam int unsigned PAGE_ENTRIES_W = PAGE_SHIFT - RECORD_SHIFT;
-  localparam int unsigned PAGE_W = INDEX_W - PAGE_ENTRIES_W;
-  localparam int unsigned HIGH_LSB = PAGE_SHIFT + PAGE_W;
-  localparam int unsigned ADDR_W = ery_pkg::AXI_ADDR_W;
-  localparam int unsigned GAP_WAIT = 16;
-  localparam int unsigned GAP_WAIT_W = $clog2(GAP_WAIT + 1);
-  localparam int unsigned GAP_FLIGHT = ery_pkg::stats_delay(CFG) + 2;
-  localparam int unsigned GAP_FLIGHT_W = $clog2(GAP_FLIGHT + 1);
 
   localparam logic [FLOW_INDEX_W-1:0] LAST_FLOW = FLOW_INDEX_W'(FLOWS - 1);
 
@@ -81,7 +67,7 @@ module ery_export #(
   end
 
   typedef ery_pkg::export_term_t term_t;
-  typedef logic [FLOW_W-1:0] flow_t;
+  typedef ery_pkg::export_record_t record_t;
 
   typedef struct packed {
     logic                    flush;
@@ -89,16 +75,6 @@ module ery_export #(
     logic [INDEX_W-1:0]      index;
     logic                    phase;
   } side_t;
-
-  typedef struct packed {
-    logic [INDEX_W-1:0]      index;
-    logic                    phase;
-    logic [FLOW_W-1:0] flow;
-    logic                    error;
-    logic [31:0]             packets;
-    logic [63:0]             bytes;
-    logic [31:0]             stamp;
-  } record_t;
 
   function automatic term_t counts_term(ery_pkg::stats_counts_t counts);
     term_t term;
@@ -183,15 +159,11 @@ module ery_export #(
   logic head_complete;
   logic head_retire;
   logic record_push;
-  logic [INDEX_W-1:0] ring_mask_q;
-  logic [INDEX_W-1:0] reserve_q;
-  logic [INDEX_W-1:0] reserve_next;
-  logic phase_q;
-  logic ring_room;
-  logic [INFLIGHT_W-1:0] inflight_q;
-  logic [OUT_COUNT_W-1:0] out_credit_q;
+  logic record_room;
+  logic [INDEX_W-1:0] reserve_index;
+  logic reserve_phase;
+  logic [INFLIGHT_W-1:0] inflight;
   logic b_take;
-  logic [INDEX_W-1:0] tail_q;
 
   // sum tree
   side_t side_in;
@@ -206,25 +178,6 @@ module ery_export #(
 
   // output
   logic out_push;
-  logic out_pop;
-  logic out_full;
-  logic out_empty;
-  logic [OUT_COUNT_W-1:0] out_count;
-  record_t out_head;
-  logic slot_free;
-  logic [PAGE_W:0] page_sum;
-  logic [ADDR_W-HIGH_LSB-1:0] base_high_next_q;
-  logic bready_q;
-  logic sent_full;
-  logic sent_empty;
-  logic [SENT_COUNT_W-1:0] sent_count;
-  flow_t sent_head;
-
-  // gap requests
-  logic [LANES-1:0][GAP_WAIT_W-1:0] gap_wait_q;
-  logic [LANES-1:0] gap_req_q;
-  logic [LANES-1:0] gap_bank_q;
-  logic [LANES-1:0][1:0][GAP_FLIGHT_W-1:0] gap_flight_q;
 
   assign current_entry = flow_q[ENTRY_W-1:0];
   assign flow_next = flow_q + 1'b1;
@@ -335,7 +288,7 @@ module ery_export #(
   assign head_complete = entry_valid_q[head] && (entry_cancelled_q[head]
       || (entry_closed_q[head] && entry_got_q[head] == entry_requested_q[head]));
   assign record_push = head_complete && !entry_cancelled_q[head] && entry_record_q[head]
-      && ring_room && (out_credit_q != '0) && !flush_push;
+      && record_room && !flush_push;
   assign head_retire = head_complete && (entry_cancelled_q[head] || !entry_record_q[head]
       || record_push);
 
@@ -423,7 +376,7 @@ module ery_export #(
       if (flush_opens) begin
         flush_open_q <= 1'b1;
         flush_flow_q <= flush_open_flow;
-        flush_wait_q <= inflight_q + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
+        flush_wait_q <= inflight + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
       end else if (b_take && flush_wait_q != '0) begin
         flush_wait_q <= flush_wait_q - 1'b1;
       end
@@ -508,8 +461,8 @@ module ery_export #(
       end
     end else if (record_push) begin
       side_in.flow  = entry_flow_q[head];
-      side_in.index = reserve_q;
-      side_in.phase = phase_q;
+      side_in.index = reserve_index;
+      side_in.phase = reserve_phase;
       for (int unsigned source = 0; source < BANKS; source++) begin
         if (entry_got_q[head][source]) begin
           terms_in[source] = counts_term(entry_counts_q[head][source]);
@@ -550,236 +503,63 @@ module ery_export #(
     record_out.stamp = total.has ? total.stamp : '0;
   end
 
-  // ring
-  // an index is reserved when a record enters the sum tree, so a record in the tree or in the
-  // output queue already has its place in the ring
-  assign reserve_next = (reserve_q + 1'b1) & ring_mask_q;
-  assign ring_room = (reserve_next != exp_head);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_mask_q  <= '0;
-      reserve_q    <= '0;
-      phase_q      <= 1'b1;
-      inflight_q   <= '0;
-      out_credit_q <= OUT_COUNT_W'(OUT_DEPTH);
-      tail_q       <= '0;
-    end else begin
-      ring_mask_q <= ~({INDEX_W{1'b1}} << exp_size_log2);
-      if (record_push) begin
-        reserve_q <= reserve_next;
-        if (reserve_next == '0) begin
-          phase_q <= !phase_q;
-        end
-      end
-      inflight_q   <= inflight_q + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
-      out_credit_q <= out_credit_q - OUT_COUNT_W'(record_push) + OUT_COUNT_W'(out_pop);
-      if (b_take) begin
-        tail_q <= (tail_q + 1'b1) & ring_mask_q;
-      end
-    end
-  end
-
-  // output queue
+  // record writer
   assign out_push = total_valid && !total_side.flush;
 
-  ery_fifo #(
-      .T    (record_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (out_push),
-      .push_data(record_out),
-      .full     (out_full),
-      .pop      (out_pop),
-      .pop_data (out_head),
-      .empty    (out_empty),
-      .count    (out_count)
+  ery_export_write #(
+      .record_t(record_t),
+      .aw_t    (aw_t),
+      .w_t     (w_t),
+      .b_t     (b_t)
+  ) u_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .exp_base        (exp_base),
+      .exp_size_log2   (exp_size_log2),
+      .exp_head        (exp_head),
+      .record_push     (record_push),
+      .record_room     (record_room),
+      .reserve_index   (reserve_index),
+      .reserve_phase   (reserve_phase),
+      .record_valid    (out_push),
+      .record          (record_out),
+      .inflight        (inflight),
+      .response_taken  (b_take),
+      .exp_tail        (exp_tail),
+      .record_written  (record_written),
+      .write_error     (write_error),
+      .write_error_flow(write_error_flow),
+      .m_aw            (m_aw),
+      .m_awvalid       (m_awvalid),
+      .m_awready       (m_awready),
+      .m_w             (m_w),
+      .m_wvalid        (m_wvalid),
+      .m_wready        (m_wready),
+      .m_b             (m_b),
+      .m_bvalid        (m_bvalid),
+      .m_bready        (m_bready)
   );
 
-  // record write
-  assign slot_free = (!m_awvalid || m_awready) && (!m_wvalid || m_wready);
-  assign out_pop = !out_empty && slot_free && !sent_full;
-
-  assign page_sum = {1'b0, exp_base[HIGH_LSB-1:PAGE_SHIFT]}
-      + {1'b0, out_head.index[INDEX_W-1:PAGE_ENTRIES_W]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_high_next_q <= '0;
-    end else begin
-      base_high_next_q <= exp_base[ADDR_W-1:HIGH_LSB] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_awvalid <= 1'b0;
-      m_wvalid  <= 1'b0;
-    end else begin
-      if (out_pop) begin
-        m_awvalid <= 1'b1;
-      end else if (m_awready) begin
-        m_awvalid <= 1'b0;
-      end
-      if (out_pop) begin
-        m_wvalid <= 1'b1;
-      end else if (m_wready) begin
-        m_wvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_pop) begin
-      m_aw <= '{
-          id: ery_pkg::AXI_ID_EXPORT,
-          addr: {
-            page_sum[PAGE_W] ? base_high_next_q : exp_base[ADDR_W-1:HIGH_LSB],
-            page_sum[PAGE_W-1:0],
-            out_head.index[PAGE_ENTRIES_W-1:0],
-            RECORD_SHIFT'(0)
-          },
-          len: 8'd0,
-          size: 3'(RECORD_SHIFT),
-          burst: 2'b01,
-          lock: 1'b0,
-          cache: 4'b0011,
-          prot: 3'b000
-      };
-      m_w <= '{
-          data: {
-            96'd0,
-            out_head.stamp,
-            out_head.bytes,
-            out_head.packets,
-            out_head.phase,
-            14'd0,
-            out_head.error,
-            out_head.flow
-          },
-          strb: '1,
-          last: 1'b1
-      };
-    end
-  end
-
-  // flows of the records awaiting their responses
-  // export writes return in order on their own ID, so the oldest flow sent is the one answered.
-  // A record waits in the output queue while the queue of sent flows is full.
-  ery_fifo #(
-      .T    (flow_t),
-      .DEPTH(SENT_DEPTH)
-  ) u_sent (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (out_pop),
-      .push_data(out_head.flow),
-      .full     (sent_full),
-      .pop      (b_take),
-      .pop_data (sent_head),
-      .empty    (sent_empty),
-      .count    (sent_count)
-  );
-
-  // write responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bready_q <= 1'b0;
-      record_written <= 1'b0;
-      write_error <= 1'b0;
-      write_error_flow <= '0;
-    end else begin
-      bready_q <= 1'b1;
-      record_written <= b_take;
-      write_error <= b_take && m_b.resp[1];
-      if (b_take) begin
-        write_error_flow <= sent_head;
-      end
-    end
-  end
-
-  assign m_bready = bready_q;
-  assign b_take = m_bvalid && bready_q;
-  assign exp_tail = tail_q;
-  assign idle = !pass_q && buffer_empty && (inflight_q == '0);
+  assign idle = !pass_q && buffer_empty && (inflight == '0);
 
   // gap requests
-  // a lane asks admission for an empty slot of the bank it waits for once it has waited GAP_WAIT
-  // cycles, a waiting flush clear ahead of the sweep. while that gap is on its way, it asks at
-  // once for one in the other bank, which the sweep needs next, so under saturated hits the sweep
-  // moves at the rate that admission grants gaps. a bank is not asked for again until its last
-  // grant has had time to reach the counters.
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_gap
-    logic       waiting;
-    logic       served;
-    logic       current_bank;
-    logic [1:0] in_flight;
-    logic       want;
-    logic       want_bank;
-    logic       ahead;
-
-    assign waiting = flush_gap_req[lane] || (sweep_req_valid[lane] && !sweep_req_ready[lane]);
-    assign served = sweep_req_valid[lane] && sweep_req_ready[lane] && !flush_gap_req[lane];
-    assign current_bank = flush_gap_req[lane] ? flush_gap_bank[lane] : sweep_req[lane].bank;
-    assign in_flight = {gap_flight_q[lane][1] != '0, gap_flight_q[lane][0] != '0};
-
-    always_comb begin
-      want = gap_wait_q[lane] == GAP_WAIT_W'(GAP_WAIT);
-      want_bank = current_bank;
-      ahead = 1'b0;
-      if (in_flight[current_bank]) begin
-        ahead = !flush_gap_req[lane] && !in_flight[!current_bank];
-        want = ahead;
-        want_bank = !current_bank;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        gap_wait_q[lane]   <= '0;
-        gap_req_q[lane]    <= 1'b0;
-        gap_bank_q[lane]   <= 1'b0;
-        gap_flight_q[lane] <= '0;
-      end else begin
-        if (!waiting || served) begin
-          gap_wait_q[lane] <= '0;
-        end else if (gap_wait_q[lane] != GAP_WAIT_W'(GAP_WAIT)) begin
-          gap_wait_q[lane] <= gap_wait_q[lane] + 1'b1;
-        end
-        if (gap_grant[lane]) begin
-          gap_req_q[lane] <= 1'b0;
-        end else if (!gap_req_q[lane] && waiting && want) begin
-          gap_req_q[lane]  <= 1'b1;
-          gap_bank_q[lane] <= want_bank;
-        end
-        for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (gap_grant[lane] && gap_bank_q[lane] == 1'(bank)) begin
-            gap_flight_q[lane][bank] <= GAP_FLIGHT_W'(GAP_FLIGHT);
-          end else if (gap_flight_q[lane][bank] != '0) begin
-            gap_flight_q[lane][bank] <= gap_flight_q[lane][bank] - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign gap_req  = gap_req_q;
-  assign gap_bank = gap_bank_q;
-
-  logic unused_export;
-  assign unused_export = ^{
-    out_full, out_count, sent_count, m_b.id, m_b.resp[0], exp_base[PAGE_SHIFT-1:0]
-  };
+  ery_export_gap #(
+      .CFG        (CFG),
+      .sweep_req_t(sweep_req_t)
+  ) u_gap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sweep_req_valid(sweep_req_valid),
+      .sweep_req_ready(sweep_req_ready),
+      .sweep_req      (sweep_req),
+      .flush_gap_req  (flush_gap_req),
+      .flush_gap_bank (flush_gap_bank),
+      .gap_req        (gap_req),
+      .gap_bank       (gap_bank),
+      .gap_grant      (gap_grant)
+  );
 
 `ifndef SYNTHESIS
-  record_only_into_free_ring_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> ring_room);
-
-  output_queue_within_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full);
-
   one_flush_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_open_q && (|flush_arrival) |-> flush_open_flow == flush_flow_q);
@@ -808,44 +588,10 @@ module ery_export #(
         |=> sweep_req_valid[lane] && $stable(
         sweep_req[lane]
     ));
-
-    gap_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        gap_req[lane] && !gap_grant[lane] |=> gap_req[lane] && $stable(
-        gap_bank[lane]
-    ));
   end
 
   flush_wait_covers_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q <= inflight_q);
-
-  aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_awvalid && !m_awready |=> m_awvalid && $stable(
-      m_aw
-  ));
-
-  w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_wvalid && !m_wready |=> m_wvalid && $stable(
-      m_w
-  ));
-
-  response_of_a_sent_record :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> !sent_empty);
-
-  sent_within_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) INFLIGHT_W'(sent_count) <= inflight_q);
-
-  write_error_names_its_flow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      b_take && m_b.resp[1]
-      |=> write_error && write_error_flow == $past(
-      sent_head
-  ));
-
-  write_error_is_a_response :
-  assert property (@(posedge clk) disable iff (!rst_n) write_error |-> record_written);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q <= inflight);
 `endif
 
 endmodule

@@ -24,6 +24,8 @@ ery_cmd_cpl.sv
 ery_axi_wr_arb.sv
 ery_read_back.sv
 ery_export_sum.sv
+ery_export_gap.sv
+ery_export_write.sv
 ery_export.sv
 ery_regs.sv
 ery_pce_top.sv

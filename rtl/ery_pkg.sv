@@ -686,6 +686,17 @@ package ery_pkg;
     logic [EXPORT_BYTES_W-1:0]   bytes;
   } export_term_t;
 
+  // export record on its way to the ring, with its reserved ring index and phase
+  typedef struct packed {
+    logic [15:0]             index;
+    logic                    phase;
+    logic [FLOW_W-1:0] flow;
+    logic                    error;
+    logic [31:0]             packets;
+    logic [63:0]             bytes;
+    logic [31:0]             stamp;
+  } export_record_t;
+
   // statistics operation of one slot, from the merger
   typedef struct packed {
     logic                 read;
