@@ -22,6 +22,7 @@ ery_cmd_fetch.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv
 ery_axi_wr_arb.sv
+ery_read_back_decode.sv
 ery_read_back.sv
 ery_export_sum.sv
 ery_export_gap.sv

@@ -56,12 +56,6 @@ module ery_read_back #(
   end
 
   typedef enum logic [1:0] {
-    ROW_CLEAN         = 2'd0,
-    ROW_CORRECTABLE   = 2'd1,
-    ROW_UNCORRECTABLE = 2'd2
-  } row_class_e;
-
-  typedef enum logic [1:0] {
     WRITE_IDLE,
     WRITE_DECODE,
     WRITE_CLASS,
@@ -72,28 +66,6 @@ module ery_read_back #(
     logic [INDEX_W-1:0] entry;
     logic               last;
   } response_t;
-
-  // the highest column that a data bit of a data_w-bit word takes in the code
-  function automatic int unsigned last_column(int unsigned data_w);
-    int unsigned column;
-    int unsigned found;
-    column = 2;
-    found  = 0;
-    while (found < data_w) begin
-      column++;
-      if ((column & (column - 1)) != 0) found++;
-    end
-    return column;
-  endfunction
-
-  // class of a codeword from its syndrome. the data columns are every value from 3 to the last
-  // column that is not a power of two, and every check bit's power of two lies below the last
-  // column, so one compare covers all single errors
-  function automatic row_class_e syndrome_class(logic parity, logic [15:0] check_sum,
-                                                int unsigned data_w);
-    if (!parity) return (check_sum == '0) ? ROW_CLEAN : ROW_UNCORRECTABLE;
-    return (32'(check_sum) <= last_column(data_w)) ? ROW_CORRECTABLE : ROW_UNCORRECTABLE;
-  endfunction
 
   function automatic logic is_counter(logic [LEVEL_W-1:0] level);
     return level == ery_pkg::READ_LEVEL_COUNTER;
@@ -108,11 +80,11 @@ module ery_read_back #(
   logic         [            ENTRIES-1:0] entry_filled_q;
   logic         [            ENTRIES-1:0] entry_issued_q;
   logic         [            ENTRIES-1:0] entry_error_q;
-  read_req_t                              entry_req_q         [ENTRIES];
-  logic         [             DATA_W-1:0] entry_data_q        [ENTRIES];
+  read_req_t                              entry_req_q       [ENTRIES];
+  logic         [             DATA_W-1:0] entry_data_q      [ENTRIES];
   logic         [            ENTRIES-1:0] entry_new;
   logic         [            ENTRIES-1:0] entry_fill;
-  logic         [             DATA_W-1:0] entry_fill_data     [ENTRIES];
+  logic         [             DATA_W-1:0] entry_fill_data   [ENTRIES];
   logic         [            ENTRIES-1:0] entry_ready;
   logic         [            ENTRIES-1:0] entry_free;
   logic         [            INDEX_W-1:0] last_pick_q;
@@ -124,39 +96,11 @@ module ery_read_back #(
   read_req_t                              wb_req_q;
   logic         [             DATA_W-1:0] wb_data_q;
   logic         [            INDEX_W-1:0] wb_entry_q;
-  logic                                   wb_counter;
   logic                                   wb_overflow;
   logic         [                   63:0] wb_addr_next_q;
 
-  // syndromes
-  logic         [      ery_pkg::NODE_R:0] node_syndrome;
-  logic         [      ery_pkg::RULE_R:0] rule_syndrome;
-  logic         [       ery_pkg::OVF_R:0] ovf_syndrome;
-  logic         [   ery_pkg::COUNTER_R:0] bank0_syndrome;
-  logic         [   ery_pkg::COUNTER_R:0] bank1_syndrome;
-  logic         [      ery_pkg::NODE_R:0] node_syndrome_q;
-  logic         [      ery_pkg::RULE_R:0] rule_syndrome_q;
-  logic         [       ery_pkg::OVF_R:0] ovf_syndrome_q;
-  logic         [   ery_pkg::COUNTER_R:0] bank0_syndrome_q;
-  logic         [   ery_pkg::COUNTER_R:0] bank1_syndrome_q;
-  logic         [    ery_pkg::NODE_W-1:0] node_unused;
-  logic         [    ery_pkg::RULE_W-1:0] rule_unused;
-  logic         [     ery_pkg::OVF_W-1:0] ovf_unused;
-  logic         [ ery_pkg::COUNTER_W-1:0] bank0_unused;
-  logic         [ ery_pkg::COUNTER_W-1:0] bank1_unused;
-  logic         [                   14:0] decode_flags_unused;
-
   // status
-  row_class_e                             class_a;
-  row_class_e                             class_b;
   logic         [                   31:0] status_q;
-  elog_loc_t                              event_base;
-  elog_loc_t                              event_a;
-  elog_loc_t                              event_b;
-  logic                                   event_b_q;
-  elog_loc_t                              event_b_loc_q;
-  logic                                   err_valid_q;
-  elog_loc_t                              err_loc_q;
 
   // bursts
   logic         [                    2:0] beat_left_q;
@@ -324,153 +268,23 @@ module ery_read_back #(
     end
   end
 
-  assign wb_counter  = is_counter(wb_req_q.level);
   assign wb_overflow = is_overflow(wb_req_q.level);
 
-  // syndromes, registered ahead of the class, because the overflow entry's check trees alone
-  // take most of a cycle
-  ery_secded_dec #(
-      .DATA_W(ery_pkg::NODE_W)
-  ) u_node_check (
-      .codeword  (wb_data_q[ery_pkg::NODE_CW_W-1:0]),
-      .data      (node_unused),
-      .syndrome  (node_syndrome),
-      .err_any   (decode_flags_unused[0]),
-      .err_single(decode_flags_unused[1]),
-      .err_double(decode_flags_unused[2])
-  );
-
-  ery_secded_dec #(
-      .DATA_W(ery_pkg::RULE_W)
-  ) u_rule_check (
-      .codeword  (wb_data_q[ery_pkg::RULE_CW_W-1:0]),
-      .data      (rule_unused),
-      .syndrome  (rule_syndrome),
-      .err_any   (decode_flags_unused[3]),
-      .err_single(decode_flags_unused[4]),
-      .err_double(decode_flags_unused[5])
-  );
-
-  ery_secded_dec #(
-      .DATA_W(ery_pkg::OVF_W)
-  ) u_ovf_check (
-      .codeword  (wb_data_q),
-      .data      (ovf_unused),
-      .syndrome  (ovf_syndrome),
-      .err_any   (decode_flags_unused[6]),
-      .err_single(decode_flags_unused[7]),
-      .err_double(decode_flags_unused[8])
-  );
-
-  ery_secded_dec #(
-      .DATA_W(ery_pkg::COUNTER_W)
-  ) u_bank0_check (
-      .codeword  (wb_data_q[COUNTER_CW_W-1:0]),
-      .data      (bank0_unused),
-      .syndrome  (bank0_syndrome),
-      .err_any   (decode_flags_unused[9]),
-      .err_single(decode_flags_unused[10]),
-      .err_double(decode_flags_unused[11])
-  );
-
-  ery_secded_dec #(
-      .DATA_W(ery_pkg::COUNTER_W)
-  ) u_bank1_check (
-      .codeword  (wb_data_q[BANK1_LSB+:COUNTER_CW_W]),
-      .data      (bank1_unused),
-      .syndrome  (bank1_syndrome),
-      .err_any   (decode_flags_unused[12]),
-      .err_single(decode_flags_unused[13]),
-      .err_double(decode_flags_unused[14])
-  );
-
-  always_ff @(posedge clk) begin
-    if (state_q == WRITE_DECODE) begin
-      node_syndrome_q  <= node_syndrome;
-      rule_syndrome_q  <= rule_syndrome;
-      ovf_syndrome_q   <= ovf_syndrome;
-      bank0_syndrome_q <= bank0_syndrome;
-      bank1_syndrome_q <= bank1_syndrome;
-    end
-  end
-
   // status word and error events
-  always_comb begin
-    class_b = ROW_CLEAN;
-    if (wb_counter) begin
-      class_a = syndrome_class(
-        bank0_syndrome_q[ery_pkg::COUNTER_R],
-        16'(bank0_syndrome_q[ery_pkg::COUNTER_R-1:0]),
-        ery_pkg::COUNTER_W
-      );
-      class_b = syndrome_class(
-        bank1_syndrome_q[ery_pkg::COUNTER_R],
-        16'(bank1_syndrome_q[ery_pkg::COUNTER_R-1:0]),
-        ery_pkg::COUNTER_W
-      );
-    end else if (wb_overflow) begin
-      class_a = syndrome_class(ovf_syndrome_q[ery_pkg::OVF_R],
-                               16'(ovf_syndrome_q[ery_pkg::OVF_R-1:0]), ery_pkg::OVF_W);
-    end else if (wb_req_q.level == ery_pkg::READ_LEVEL_LEAF) begin
-      class_a = syndrome_class(rule_syndrome_q[ery_pkg::RULE_R],
-                               16'(rule_syndrome_q[ery_pkg::RULE_R-1:0]), ery_pkg::RULE_W);
-    end else if (wb_req_q.level == ery_pkg::READ_LEVEL_MAP) begin
-      class_a = ROW_CLEAN;
-    end else begin
-      class_a = syndrome_class(node_syndrome_q[ery_pkg::NODE_R],
-                               16'(node_syndrome_q[ery_pkg::NODE_R-1:0]), ery_pkg::NODE_W);
-    end
-  end
-
-  // error log location of the row, with the bank as slot for counters
-  always_comb begin
-    event_base = '0;
-    event_base.source = ery_pkg::ELOG_READ;
-    event_base.lane = wb_req_q.lane;
-    event_base.level = wb_req_q.level;
-    event_base.row = wb_req_q.row;
-    if (wb_req_q.level < ery_pkg::READ_LEVEL_COUNTER) begin
-      event_base.tree = wb_req_q.tree;
-    end
-    if (wb_req_q.level == ery_pkg::READ_LEVEL_LEAF) begin
-      event_base.slot = wb_req_q.slot;
-    end
-    event_a = event_base;
-    event_a.uncorrectable = class_a == ROW_UNCORRECTABLE;
-    event_b = event_base;
-    event_b.uncorrectable = class_b == ROW_UNCORRECTABLE;
-    event_b.slot = ery_pkg::SLOT_W'(1);
-  end
-
-  // a counter read whose two banks both fail gives two events, the second a cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-      event_b_q   <= 1'b0;
-    end else begin
-      err_valid_q <= 1'b0;
-      event_b_q   <= 1'b0;
-      if (state_q == WRITE_CLASS) begin
-        err_valid_q <= (class_a != ROW_CLEAN) || (class_b != ROW_CLEAN);
-        event_b_q   <= (class_a != ROW_CLEAN) && (class_b != ROW_CLEAN);
-      end else if (event_b_q) begin
-        err_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == WRITE_CLASS) begin
-      status_q <= {28'd0, class_b, class_a};
-      event_b_loc_q <= event_b;
-      err_loc_q <= (class_a != ROW_CLEAN) ? event_a : event_b;
-    end else if (event_b_q) begin
-      err_loc_q <= event_b_loc_q;
-    end
-  end
-
-  assign err_valid = err_valid_q;
-  assign err_loc   = err_loc_q;
+  ery_read_back_decode #(
+      .read_req_t(read_req_t),
+      .elog_loc_t(elog_loc_t)
+  ) u_decode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .decode   (state_q == WRITE_DECODE),
+      .classify (state_q == WRITE_CLASS),
+      .req      (wb_req_q),
+      .codeword (wb_data_q),
+      .status   (status_q),
+      .err_valid(err_valid),
+      .err_loc  (err_loc)
+  );
 
   // data bursts
   // the layout puts the codeword from bit 0, or the two counter banks at bits 0 and 256, and the
@@ -606,18 +420,7 @@ module ery_read_back #(
   assign write_error = write_error_q;
 
   logic unused_read_back;
-  assign unused_read_back = ^{
-    node_unused,
-    rule_unused,
-    ovf_unused,
-    bank0_unused,
-    bank1_unused,
-    decode_flags_unused,
-    m_b.id,
-    wb_req_q.cpl_tag,
-    response_full,
-    response_count
-  };
+  assign unused_read_back = ^{m_b.id, wb_req_q.cpl_tag, response_full, response_count};
 
 `ifndef SYNTHESIS
   request_only_with_room :
