@@ -16,9 +16,11 @@ TITLE = ("# Deliberate one-line faults in the RTL, drawn for mutation testing. T
          "# each one only to its own copy of the repository, and none of them belongs in the design.\n")
 UNIT_TESTS = {"ery_leaf_stage": "leaf_stage", "ery_cmd_parse": "cmd_parse", "ery_stats": "stats",
               "ery_err_log": "err_log", "ery_admit": "admit", "ery_scrub": "scrub", "ery_export": "export",
-              "ery_export_sum": "export", "ery_axi_wr_arb": "axi_wr_arb", "ery_ram_sp": "ram", "ery_ram_2p": "ram",
+              "ery_export_sum": "export", "ery_export_gap": "export", "ery_export_write": "export",
+              "ery_axi_wr_arb": "axi_wr_arb", "ery_ram_sp": "ram", "ery_ram_2p": "ram",
               "ery_cmd_cpl": "cmd_cpl", "ery_cmd_fetch": "cmd_fetch", "ery_overflow": "overflow",
-              "ery_read_back": "read_back", "ery_ovf_mask_fifo": "ovf_mask_fifo", "ery_regs": "regs"}
+              "ery_read_back": "read_back", "ery_read_back_decode": "read_back", "ery_ovf_mask_fifo": "ovf_mask_fifo",
+              "ery_regs": "regs"}
 DEFAULT_TEST = "top"
 
 
