@@ -321,7 +321,8 @@ levels that adds the four deltas in seven cycles. Each level adds the packets an
 each with and without a carry in, in one cycle, and the carries pick the chunks in the next, so no adder
 is wider than 17 bits. The last stage saturates the sums and forms the record, which waits in an
 eight-entry queue for the write channel. A credit count keeps the queue from overflowing, so the tree
-never stalls.
+never stalls. The ring indices, the output queue, the record writes and their responses sit in the record
+writer (``ery_export_write``), which tells the export unit whether a record may take an index.
 
 A flush opens in the cycle it reaches either lane's statistics unit. The unit takes over the gathering
 entry of the flow, if there is one, together with the answers still due to it, and the sweep withdraws a
@@ -333,10 +334,10 @@ writer.
 A lane whose request has waited 16 cycles for a free read phase, for the sweep or for a flush's second
 clear, asks admission for a gap in that bank. While that gap is on its way the lane asks at once for a
 gap in the other bank, which the sweep needs next, so under saturated hits the sweep moves at the rate
-at which admission grants gaps. A bank is not asked for again until its last grant has had the
-statistics delay to reach it, so at N = 8 and M = 2 a flow takes 32 cycles at the reduced size, where
-the delay (21 cycles) is shorter than the 32 cycles between opportunities of one parity, and 64 cycles
-at the full size, where it is 42.
+at which admission grants gaps (``ery_export_gap``). A bank is not asked for again until its last grant
+has had the statistics delay to reach it, so at N = 8 and M = 2 a flow takes 32 cycles at the reduced
+size, where the delay (21 cycles) is shorter than the 32 cycles between opportunities of one parity, and
+64 cycles at the full size, where it is 42.
 
 The completion writer, read-back and the export unit share the AXI4 write channel through a
 round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data
@@ -364,7 +365,8 @@ the overflow table's capture for an overflow entry, or from the statistics unit 
 of an overflow or counter read is ignored. Filled entries are written in round-robin order, one at a
 time. The unit copies the entry into a write buffer, registers the syndromes of the row's SECDED code in
 the next cycle, because the 700-bit overflow code takes most of a cycle, and forms the status word and
-the error-log events in the cycle after. A syndrome is correctable when the parity is odd and the check
+the error-log events in the cycle after. These two steps sit in the decoder (``ery_read_back_decode``),
+and the write buffer's state machine steps it through them. A syndrome is correctable when the parity is odd and the check
 sum is at most the highest data column of the code. Every check bit's power of two lies below that
 column, so one compare replaces a search of the columns.
 

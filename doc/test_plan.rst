@@ -1001,6 +1001,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - 2,000 records, one fence or flush open at a time, releases and counts 0 to 60 cycles after the
        record, 10 % reads
      - host memory of the test
+   * - ``cmd_cpl``
+     - ``test_cpl_write_errors``
+     - a ``cpl_write_error`` pulse one cycle after each SLVERR or DECERR response and none after OKAY
+       or EXOKAY, with the ring index of the answered entry, and ``CPL_TAIL`` moving on as after a good
+       response
+     - 1,500 records, 30 % of the responses an error, 10 % fences and flushes, 10 % reads
+     - write rules of the specification
    * - ``leaf_stage``
      - ``latency_and_single_hit``
      - a written rule hit by the next key on its row exactly four cycles after it enters, and only then
@@ -1154,7 +1161,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - entry count of the specification
    * - ``read_back``
      - ``bus_error_on_either_burst``
-     - BUS_ERROR flag after an error response on either burst, both bursts always written
+     - BUS_ERROR flag after an error response on either burst, both bursts always written, and one
+       ``write_error`` pulse for each burst whose response has bit 1 set (six in the test)
      - forced responses on overflow and counter reads
      - write rules of the specification
    * - ``read_back``
@@ -1345,6 +1353,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - carries between the 16-bit chunks of every level of the sum, a packet sum reaching the largest
        value without passing it
      - bank rows with packet and byte counts past 16 and 32 bits
+     - bank model of the testbench
+   * - ``export``
+     - ``write_errors_name_their_flows``
+     - a ``write_error`` pulse one cycle after each SLVERR or DECERR response with the flow of the
+       answered record, ``EXP_TAIL`` and the flushes moving on as after a good response, every hit
+       accounted for
+     - half the record responses an error, ten flushes of hot flows
      - bank model of the testbench
    * - ``axi_wr_arb``
      - ``bursts_leave_whole_in_address_order``
