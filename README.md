@@ -56,6 +56,9 @@ register header `include/ery_pce_regs.h`.
 - Flow counters in two single-port banks per lane with read-modify-write, forwarding, poison on an
   uncorrectable row and saturation, a background export sweep to the export ring, and flushes that
   return a flow's final counts. One write arbiter shares the AXI4 write channel.
+- Error responses on completion, export record and read-back data writes are counted and raise their
+  own interrupt bits, with the ring index of the first failed completion and the flow of the first
+  failed record captured, and the block moves on as after a good response.
 - The register map of `doc/interface.rst` in full: rings, doorbells, control, status, token and
   maintenance shares, live masks, lane, command and ECC counters, the error log window, pacing and
   interrupts. The header `include/ery_pce_regs.h` is checked against the block by the `regs` suite.
@@ -122,9 +125,6 @@ layout has been run.
 - The coverage and formal targets do not exist yet.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
-- `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
-  tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
-  every row they read and every overflow entry.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 (a reset value
   that only an operation in the first two cycles after reset could see) is waived with its reason in
@@ -145,9 +145,9 @@ layout has been run.
   fence or flush is open at a time, so streams of delete and flush run far below the table-write rate
   (one flush per lane trip and record response).
 - The completion buffer (128 x 31 bits) sits in flops inside the completion writer rather than behind
-  the RAM wrapper. It is under the wrapper's flop limit of 4,096 bits.
-- `rtl/ery_cmd_parse.sv` (about 1,040 lines), `rtl/ery_stats.sv` (930), `rtl/ery_export.sv` (800),
-  `rtl/ery_read_back.sv` (700) and `rtl/ery_overflow.sv` (650) are past the 600 lines at which a unit is
-  normally split.
+  the RAM wrapper, and so does the record writer's queue of the flows of sent export records (128 x 16
+  bits). Each is under the wrapper's flop limit of 4,096 bits.
+- `rtl/ery_cmd_parse.sv` (about 1,040 lines), `rtl/ery_stats.sv` (930) and `rtl/ery_overflow.sv` (650)
+  are past the 600 lines at which a unit is normally split.
 - The overflow protocol model checks three commands per run. Four commands also pass but take about
   four minutes, so the shipped size stays at three.
