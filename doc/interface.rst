@@ -474,8 +474,8 @@ lets admission take as many keys as a window that also spans the burst lends to 
 of 297.6 Mpps is 0.518 keys a cycle at 575 MHz. Bursts of 100 cycles with gaps of 93 cycles offer it,
 and at N = 8 they need 30 keys of room at reduced size (B = 16) and 78 at full size (B = 64).
 
-A statistics request is granted within 4·M ticks, because it
-can see two opportunities of the other parity go by and yield one of its own to an overdue scrub.
+A statistics request is granted within 4·M ticks, because it can see two opportunities of the other
+parity go by and yield one of its own to an overdue scrub.
 
 Lookup
 ------
@@ -1130,8 +1130,8 @@ largest batch, that last command is never fetched and the command path hangs.
 The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
 its completions in the buffer. ``CPL_TAIL`` advances when a completion write receives its response.
 Completion writes are single-beat 16-byte writes (``awlen`` 0, ``awsize`` 4) with the entry in both
-halves of ``wdata`` and the strobes set on the half that the address selects. A completion write that receives an error
-response is handled as `Write responses`_ describes.
+halves of ``wdata`` and the strobes set on the half that the address selects. A completion write that
+receives an error response is handled as `Write responses`_ describes.
 
 Flow statistics and export
 --------------------------
@@ -1227,8 +1227,9 @@ times lie within 2^31 timestamp ticks of one another.
      - zero
 
 A record is one full 32-byte beat at the export ring base plus 32 times its index (``awlen`` 0,
-``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response,
-whatever its response code (see `Write responses`_), and IRQ_STATUS bit 3 is set then. The ring is full when (``EXP_TAIL`` + 1 + w) mod size equals ``EXP_HEAD``, where w counts the
+``awsize`` 5). ``EXP_TAIL`` advances when the write receives its response, whatever its response code
+(see `Write responses`_), and IRQ_STATUS bit 3 is set then. The ring is full when (``EXP_TAIL`` + 1 + w)
+mod size equals ``EXP_HEAD``, where w counts the
 records issued and not yet answered, so a record never overwrites an entry the host has not consumed.
 
 An uncorrectable counter row is never re-encoded as good data. The hit that finds it stores its own
@@ -1675,8 +1676,9 @@ Interrupts
 ~~~~~~~~~~
 
 An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
-0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle in
-which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
+0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and
+bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle
+in which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
 while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
 register of its own, so it follows a write to either in the cycle after the write is accepted.
 
@@ -1719,7 +1721,9 @@ reserves room for every response when it issues the request.
 The write channel carries one burst at a time. A burst's address and all of its data beats leave before
 the next burst's address, and completions, read-back data and export records take turns in round-robin
 order when more than one is waiting. The first ``wvalid`` of a burst never waits for ``awready``, so a
-slave may hold ``awready`` low until it sees the burst's data.
+slave may hold ``awready`` low until it sees the burst's data. At most 128 completion writes and 128
+export record writes await their responses at a time, and a further write of either kind waits for a
+response.
 
 Write responses
 ~~~~~~~~~~~~~~~
@@ -1745,10 +1749,10 @@ addition:
        stated above.
 
 Taken as a good response means that ``CPL_TAIL`` and ``EXP_TAIL`` advance past the entry, IRQ_STATUS
-bits 0, 1 and 3 are set, ``CMD_COUNT`` and ``CMD_ERRORS`` count the completion, and a FLUSH
-waiting for the response of an export record stops waiting. The write-error counters count in the cycle
-in which their IRQ_STATUS bit takes the event. The command whose completion failed keeps
-its effect, and the counts of a failed FLUSH completion are lost with it. The counts of a failed export
+bits 0, 1 and 3 are set, ``CMD_COUNT`` and ``CMD_ERRORS`` count the completion, and a FLUSH waiting for
+the response of an export record stops waiting. The write-error counters count in the cycle in which
+their IRQ_STATUS bit takes the event. The command whose completion failed keeps its effect, and the
+counts of a failed FLUSH completion are lost with it. The counts of a failed export
 record were cleared from the counters when the sweep read them, so they are lost too, and a later
 record or flush of the flow does not carry them.
 
@@ -1757,13 +1761,15 @@ written one by its phase bit, and for that it follows two rules. It reads ``CPL_
 first and then only the entries below it, because an entry whose write is still in flight also shows
 the old phase. When it consumes an entry with the wrong phase, it writes the phase of the pass that it
 is consuming into that entry before it moves its head on, so that the entry can never show the right
-phase on a later pass after a second failure. ``CPL_WR_ERRORS`` and ``EXP_WR_ERRORS`` count every
-failure, and the capture registers name only the first one after their IRQ_STATUS bit was cleared, so
-a second failed record before the host clears bit 5 is counted but its flow is not named. The counts of
-a failed export record are the one case in which counted hits never reach the host, and
-``EXP_WR_ERRORS`` is then nonzero. A capture register keeps
-its value until software clears its IRQ_STATUS bit. An error taken in the cycle in which the clearing
-write is accepted sets the bit again and stores its own index.
+phase on a later pass after a second failure.
+
+``CPL_WR_ERRORS`` and ``EXP_WR_ERRORS`` count every failure. A capture register keeps its value while
+its IRQ_STATUS bit is set, so it names the first failed write since the bit was last cleared, and a
+second failed record before the host clears bit 5 is counted but its flow is not named. Clearing the
+bit leaves the value in place until the next error response of that kind stores its own index. An
+error taken in the cycle in which the clearing write is accepted sets the bit again and stores its own
+index. Only reset returns a capture register to zero. The counts of a failed export record are the one
+case in which counted hits never reach the host, and ``EXP_WR_ERRORS`` is then nonzero.
 
 Ordering
 --------

@@ -630,9 +630,14 @@ package ery_pkg;
     logic                   cpl_written;
     logic                   cmd_rejected;
     logic                   cmd_completed;
+    logic                   cpl_write_error;
+    logic [15:0]            cpl_write_error_index;
     logic [15:0]            exp_tail;
     logic                   export_idle;
     logic                   record_written;
+    logic                   exp_write_error;
+    logic [15:0]            exp_write_error_flow;
+    logic                   read_write_error;
     logic [4:0]             elog_entries;
     logic [15:0]            elog_dropped;
     logic [31:0]            elog_loc;
@@ -702,6 +707,17 @@ package ery_pkg;
     logic [EXPORT_PACKETS_W-1:0] packets;
     logic [EXPORT_BYTES_W-1:0]   bytes;
   } export_term_t;
+
+  // export record on its way to the ring, with its reserved ring index and phase
+  typedef struct packed {
+    logic [15:0]             index;
+    logic                    phase;
+    logic [FLOW_W-1:0] flow;
+    logic                    error;
+    logic [31:0]             packets;
+    logic [63:0]             bytes;
+    logic [31:0]             stamp;
+  } export_record_t;
 
   // statistics operation of one slot, from the merger
   typedef struct packed {
