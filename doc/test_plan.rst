@@ -1677,9 +1677,9 @@ COUNT_ERROR, which the model does not give and ``CounterSaturationTest`` samples
      - every ``ELOG_STATUS`` and ``ELOG_COUNT`` read
      - ``protect`` (``ErrorLogFullTest``), ``cover`` (``ElogSaturationTest``, the only one to saturate)
    * - ``top.irq.bit``
-     - bits 0 to 3 of ``IRQ_STATUS``
+     - bits 0 to 6 of ``IRQ_STATUS``
      - every ``IRQ_STATUS`` read
-     - ``top``, ``readback``, ``cover``, and bit 3 in ``stats_top``
+     - ``top``, ``readback``, ``cover``, bit 3 in ``stats_top`` and bits 4 to 6 in ``write_errors``
    * - ``top.export.record``
      - counts, and error
      - every export record

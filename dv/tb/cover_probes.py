@@ -237,7 +237,7 @@ class CoverProbes(Agent):
             elif access.addr == ELOG_COUNT and access.data == COUNT_MAX:
                 points.sample_elog("count_saturated")
             elif access.addr == regmap.IRQ_STATUS:
-                for bit in range(4):
+                for bit in range(7):
                     if access.data >> bit & 1:
                         points.sample_irq(bit)
         export = getattr(self.env, "export", None)

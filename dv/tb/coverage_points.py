@@ -155,7 +155,7 @@ def sample_elog(state):
     pass
 
 
-@CoverPoint("top.irq.bit", xf=lambda bit: bit, bins=[0, 1, 2, 3])
+@CoverPoint("top.irq.bit", xf=lambda bit: bit, bins=list(range(7)))
 def sample_irq(bit):
     pass
 
