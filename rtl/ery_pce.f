@@ -19,6 +19,8 @@ ery_lane.sv
 ery_scrub.sv
 ery_err_log.sv
 ery_cmd_fetch.sv
+ery_cmd_check.sv
+ery_cmd_token.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv
 ery_axi_wr_arb.sv
