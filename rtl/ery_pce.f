@@ -12,6 +12,8 @@ ery_root_stage.sv
 ery_node_stage.sv
 ery_leaf_stage.sv
 ery_tree.sv
+ery_stats_select.sv
+ery_stats_rmw.sv
 ery_stats.sv
 ery_overflow.sv
 ery_merge.sv
