@@ -18,7 +18,9 @@ UNIT_TESTS = {"ery_leaf_stage": "leaf_stage", "ery_cmd_parse": "cmd_parse", "ery
               "ery_err_log": "err_log", "ery_admit": "admit", "ery_scrub": "scrub", "ery_export": "export",
               "ery_export_sum": "export", "ery_axi_wr_arb": "axi_wr_arb", "ery_ram_sp": "ram", "ery_ram_2p": "ram",
               "ery_cmd_cpl": "cmd_cpl", "ery_cmd_fetch": "cmd_fetch", "ery_overflow": "overflow",
-              "ery_read_back": "read_back", "ery_ovf_mask_fifo": "ovf_mask_fifo", "ery_regs": "regs"}
+              "ery_read_back": "read_back", "ery_ovf_mask_fifo": "ovf_mask_fifo", "ery_regs": "regs",
+              "ery_cmd_check": "cmd_parse", "ery_cmd_token": "cmd_parse", "ery_stats_select": "stats",
+              "ery_stats_rmw": "stats"}
 DEFAULT_TEST = "top"
 
 
