@@ -3,10 +3,14 @@ module ery_cmd_check #(
     parameter type checks_t = logic,
     parameter type checked_t = logic
 ) (
-    input  logic     [ery_pkg::CMD_W-1:0] cmd,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          load,
+    input  logic     [ery_pkg::CMD_W-1:0] cmd_data,
     input  logic     [              15:0] cmd_index,
     input  logic                          cmd_bus_error,
     input  logic                          inject_en,
+    output logic                          bus_error,
     output checks_t                       checks,
     output checked_t                      checked,
     output logic                          is_ovf,
@@ -16,6 +20,7 @@ module ery_cmd_check #(
 );
 
   localparam int unsigned CMD_W = ery_pkg::CMD_W;
+  localparam int unsigned INDEX_W = 16;
   localparam int unsigned LIMIT_W = 17;
   localparam int unsigned POS_W = 10;
   localparam int unsigned KEY_W = ery_pkg::KEY_W;
@@ -119,6 +124,11 @@ module ery_cmd_check #(
   localparam logic [ery_pkg::LEVEL_W-1:0] LAST_LEVEL = ery_pkg::LEVEL_W'(CFG.levels);
   localparam logic [MASK_W-1:0] TREE_MASK = MASK_W'((1 << CFG.trees) - 1);
 
+  // input stage
+  logic [CMD_W-1:0] cmd_q;
+  logic [INDEX_W-1:0] index_q;
+  logic bus_error_q;
+
   logic [5:0][31:0] dw;
   logic [7:0] opcode;
   logic chain;
@@ -155,8 +165,19 @@ module ery_cmd_check #(
   logic [LIMIT_W-1:0] inject_limit;
   logic threshold_wide;
 
+  // input register
+  always_ff @(posedge clk) begin
+    if (load) begin
+      cmd_q       <= cmd_data;
+      index_q     <= cmd_index;
+      bus_error_q <= cmd_bus_error;
+    end
+  end
+
+  assign bus_error = bus_error_q;
+
   // field decode
-  assign dw = cmd[191:0];
+  assign dw = cmd_q[191:0];
   assign opcode = dw[0][7:0];
   assign chain = dw[0][8];
   assign tree = dw[1][3:0];
@@ -177,13 +198,13 @@ module ery_cmd_check #(
 
   assign rule.valid = flow_valid;
   assign rule.flow = flow;
-  assign rule.value = cmd[VALUE_LSB+:KEY_W];
-  assign rule.lens = cmd[LENS_LSB+:ery_pkg::LENS_W];
+  assign rule.value = cmd_q[VALUE_LSB+:KEY_W];
+  assign rule.lens = cmd_q[LENS_LSB+:ery_pkg::LENS_W];
 
-  assign mask_field = cmd[VALUE_LSB+:KEY_W];
+  assign mask_field = cmd_q[VALUE_LSB+:KEY_W];
   assign ovf_entry.valid = flow_valid;
   assign ovf_entry.flow = flow;
-  assign ovf_entry.value = cmd[VALUE_LSB+:KEY_W];
+  assign ovf_entry.value = cmd_q[VALUE_LSB+:KEY_W];
   assign ovf_entry.mask = '0;
 
   assign live_mask = dw[4][MASK_W-1:0];
@@ -227,17 +248,17 @@ module ery_cmd_check #(
   // field checks
   always_comb begin
     checks = '0;
-    checks.bus_error = cmd_bus_error;
+    checks.bus_error = bus_error_q;
     checks.bad_opcode = (opcode > ery_pkg::OP_FLUSH) || is_mask;
 
     unique case (1'b1)
-      is_node:  checks.reserved = |(cmd & NODE_RESERVED);
-      is_slot:  checks.reserved = |(cmd & SLOT_RESERVED);
-      is_ovf:   checks.reserved = |(cmd & OVF_RESERVED);
-      is_map:   checks.reserved = |(cmd & MAP_RESERVED);
-      is_read:  checks.reserved = |(cmd & READ_RESERVED);
-      is_flush: checks.reserved = |(cmd & FLUSH_RESERVED);
-      default:  checks.reserved = |(cmd & NOP_RESERVED);
+      is_node:  checks.reserved = |(cmd_q & NODE_RESERVED);
+      is_slot:  checks.reserved = |(cmd_q & SLOT_RESERVED);
+      is_ovf:   checks.reserved = |(cmd_q & OVF_RESERVED);
+      is_map:   checks.reserved = |(cmd_q & MAP_RESERVED);
+      is_read:  checks.reserved = |(cmd_q & READ_RESERVED);
+      is_flush: checks.reserved = |(cmd_q & FLUSH_RESERVED);
+      default:  checks.reserved = |(cmd_q & NOP_RESERVED);
     endcase
 
     checks.bad_batch = chain && (is_nop || is_fence || is_flush || is_read);
@@ -344,7 +365,7 @@ module ery_cmd_check #(
   end
 
   assign checked = '{
-          index: cmd_index,
+          index: index_q,
           cmd_id: dw[0][31:16],
           opcode: opcode,
           chain: chain,
@@ -367,6 +388,41 @@ module ery_cmd_check #(
           payload: payload
       };
 
-  assign mask_reserved_set = |(cmd & MASK_RESERVED);
+  assign mask_reserved_set = |(cmd_q & MASK_RESERVED);
+
+`ifndef SYNTHESIS
+  logic loaded_q;
+
+  // the input register holds no command before its first load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (load) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q && !load |=> $stable(
+      {cmd_q, index_q, bus_error_q}
+  ));
+
+  one_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |-> $onehot0(
+      {is_nop, is_node, is_slot, is_ovf, is_mask, is_map, is_fence, is_read, is_flush}
+  ));
+
+  bad_opcode_issues_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q && checks.bad_opcode |-> !checked.issues_token);
+
+  barrier_is_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q && checked.barrier |-> checked.issues_token && !checked.read);
+
+  read_is_read_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q && checked.read |-> checked.token_op == ery_pkg::TOK_READ);
+`endif
 
 endmodule

@@ -27,7 +27,6 @@ module ery_cmd_parse #(
     output logic                                    idle
 );
 
-  localparam int unsigned CMD_W = ery_pkg::CMD_W;
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned POS_W = 10;
   localparam int unsigned KEY_W = ery_pkg::KEY_W;
@@ -141,11 +140,7 @@ module ery_cmd_parse #(
   logic s3_load;
 
   // input stage
-  logic [CMD_W-1:0] s1_cmd_q;
-  logic [INDEX_W-1:0] s1_index_q;
-  logic s1_bus_error_q;
-
-  // field checks
+  logic s1_bus_error;
   logic is_ovf;
   logic is_mask;
   logic mask_reserved_set;
@@ -190,7 +185,7 @@ module ery_cmd_parse #(
   // waiting for the check stage, so its OVF_MASK can follow it in the next cycle
   assign s3_ready = !s3_valid_q || s4_ready;
   assign s2_ready = !s2_valid_q || s3_ready;
-  assign s1_first = s1_valid_q && !first_valid_q && is_ovf && !s1_bus_error_q;
+  assign s1_first = s1_valid_q && !first_valid_q && is_ovf && !s1_bus_error;
   assign s2_load = s1_valid_q && !s1_first && s2_ready;
   assign s1_advance = s1_first || s2_load;
   assign s1_ready = !s1_valid_q || s1_advance;
@@ -222,25 +217,20 @@ module ery_cmd_parse #(
     end
   end
 
-  // input register
-  always_ff @(posedge clk) begin
-    if (s1_load) begin
-      s1_cmd_q       <= cmd_data;
-      s1_index_q     <= cmd_index;
-      s1_bus_error_q <= cmd_bus_error;
-    end
-  end
-
-  // field decode and checks
+  // input register, field decode and checks
   ery_cmd_check #(
       .CFG      (CFG),
       .checks_t (checks_t),
       .checked_t(checked_t)
   ) u_check (
-      .cmd              (s1_cmd_q),
-      .cmd_index        (s1_index_q),
-      .cmd_bus_error    (s1_bus_error_q),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load             (s1_load),
+      .cmd_data         (cmd_data),
+      .cmd_index        (cmd_index),
+      .cmd_bus_error    (cmd_bus_error),
       .inject_en        (inject_en),
+      .bus_error        (s1_bus_error),
       .checks           (checks),
       .checked          (checked),
       .is_ovf           (is_ovf),
@@ -263,7 +253,7 @@ module ery_cmd_parse #(
 
   always_comb begin
     pair_checks            = first_checks_q;
-    pair_checks.bus_error  = s1_bus_error_q;
+    pair_checks.bus_error  = s1_bus_error;
     pair_checks.bad_opcode = !is_mask;
     pair_checks.reserved   = first_checks_q.reserved || mask_reserved_set;
 
@@ -456,7 +446,7 @@ module ery_cmd_parse #(
 
   s1_held :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q && !s1_advance |=> $stable(
-      {s1_valid_q, s1_cmd_q, s1_index_q}
+      {s1_valid_q, checked, s1_bus_error}
   ));
 
   first_held :
