@@ -15,6 +15,7 @@ ery_tree.sv
 ery_stats_select.sv
 ery_stats_rmw.sv
 ery_stats.sv
+ery_overflow_match.sv
 ery_overflow.sv
 ery_merge.sv
 ery_lane.sv
