@@ -20,7 +20,7 @@ UNIT_TESTS = {"ery_leaf_stage": "leaf_stage", "ery_cmd_parse": "cmd_parse", "ery
               "ery_cmd_cpl": "cmd_cpl", "ery_cmd_fetch": "cmd_fetch", "ery_overflow": "overflow",
               "ery_read_back": "read_back", "ery_ovf_mask_fifo": "ovf_mask_fifo", "ery_regs": "regs",
               "ery_cmd_check": "cmd_parse", "ery_cmd_token": "cmd_parse", "ery_stats_select": "stats",
-              "ery_stats_rmw": "stats"}
+              "ery_stats_rmw": "stats", "ery_overflow_match": "overflow"}
 DEFAULT_TEST = "top"
 
 
