@@ -1109,6 +1109,12 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - reset with operations in flight
      - counter model of the testbench
    * - ``stats``
+     - ``first_cycle_after_reset``
+     - a sweep request held from the first cycle after a reset and taken only after initialization, a hit
+       taken in the cycle in which ``init_done`` rises, and hits and a counter read right behind it
+     - resets of one and three cycles with writes in flight in every forwarding stage
+     - counter model of the testbench
+   * - ``stats``
      - ``reads_see_hits_ahead``
      - a counter read returns both banks with every hit ahead of it and none behind
      - reads among hits on their flow in every slot, and in consecutive read phases of one bank

@@ -168,7 +168,9 @@ class StatsBench:
         await start_clock(dut)
         await self.reset()
 
-    async def reset(self, cycles=5):
+    async def reset(self, cycles=5, first=None):
+        """Reset for `cycles` cycles with a sweep request held from the first cycle after it. `first` is an
+        operation issued in the first cycle that can take one, the cycle in which init_done rises."""
         for _ in range(cycles):
             await self.step(rst_n=0)
         self.model = StatsModel()
@@ -181,15 +183,15 @@ class StatsBench:
         self.flush_open = False
         # a request held through initialization must wait for init_done
         self.sweeps.append((0, 1))
+        expected = min(self.cfg.flows, PART_ROWS)
         init_cycles = 0
         while True:
-            await self.step()
+            await self.step(first if init_cycles == expected else None)
             if read(self.dut.init_done):
                 break
             init_cycles += 1
             if init_cycles > self.cfg.flows + 10:
                 raise CheckError("init_done never set")
-        expected = min(self.cfg.flows, PART_ROWS)
         if init_cycles != expected:
             raise CheckError(f"initialization took {init_cycles} cycles, expected {expected}")
         while self.sweeps:
@@ -626,6 +628,23 @@ async def reset_in_traffic(dut):
     await bench.step(("flush", 2))
     await bench.wait_flush()
     await bench.audit([0, 1, 2, 3])
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    """Resets of one and three cycles with writes in flight in every forwarding stage, a sweep request held
+    from the first cycle after each, then hits and a read from the first cycle that takes an operation."""
+    bench = await bench_of(dut)
+    for cycles in (1, 3):
+        for index in range(12):
+            await bench.step(("hit", 6 + (index & 1), 100 + index))
+        await bench.reset(cycles, first=("hit", 6, 64))
+        await bench.step(("hit", 6, 65))
+        await bench.step(("read", 6))
+        await bench.step(("hit", 6, 66))
+        await bench.step(("hit", 7, 67))
+        await bench.wait_reads()
+    await bench.audit([1, 6, 7])
 
 
 @cocotb.test()
