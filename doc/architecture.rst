@@ -125,7 +125,9 @@ one position earlier and registered, because the decode and its fan-out to 128 e
 not fit the cycle of the multiplexer.
 
 The compare and the check take four cycles. Every partial result is registered from the table in the
-key's own cycle, so a write one slot behind the key cannot reach any part of its result.
+key's own cycle, so a write one slot behind the key cannot reach any part of its result. These four
+cycles form their own unit (``ery_overflow_match``), which reads the table and the bad marks. The table,
+its write port, the bad marks, the read multiplexer and the scrub decode stay in ``ery_overflow``.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +243,12 @@ every arriving operation from the current phase. A bank reads only in the cycles
 writes only in the other bank's phase, so each bank takes one read-modify-write every two cycles and the
 two banks together keep up with a slot in every cycle.
 
-Both banks share one pipeline, which carries the bank with each operation.
+Both banks share one pipeline, which carries the bank with each operation. The operation select at t,
+with the waiting flush clear and the counter read entries, is a unit of its own (``ery_stats_select``),
+and so are the check, forwarding, add and write-back from t+3 to t+6 (``ery_stats_rmw``). The banks, the
+initialization walk, the bank read and capture, the sweep response and the flush sum stay in
+``ery_stats``. The read-modify-write unit is instantiated once, because its stages alternate between the
+banks from cycle to cycle, and a copy per bank would be idle in every other cycle.
 
 .. list-table::
    :header-rows: 1
@@ -381,17 +388,21 @@ tokens it makes visible into the entry of the first of them. The read side count
 down, so the first token of a group carries the group's length to admission and every other token
 carries zero.
 
-The parser's stages are input, check, encode, token and completion, one cycle each. An OVF_WR leaves the
-input stage for a first-half register without waiting for the check stage, and the entry after it joins
-it there, so a pair enters the check stage as one command and overflow writes reach one token every two
-cycles while every other command keeps one a cycle. The 700-bit overflow codeword is too deep to encode
-in one cycle at 575 MHz. Its check bits are therefore computed in four parts on the way into the check
-stage, each over a quarter of the data with the rest held at zero, and the parts are XORed in the check
-stage beside the node and rule encoders. The token carries codeword bits [699:336] and the lane's mask
-side FIFO (``ery_ovf_mask_fifo``) bits [335:0]. The mask FIFOs are written in the token's cycle and
-committed and rolled back with the token FIFOs, and each holds a largest batch. A lane pops its mask FIFO
-for each overflow write it admits. A read is pushed only in a cycle in which the read-back unit has a
-free entry, and its request goes to that unit in the same cycle.
+The parser's stages are input, check, encode, token and completion, one cycle each. The input stage, its
+register with the field decode and checks, forms its own unit (``ery_cmd_check``), and so do the token
+and completion stages (``ery_cmd_token``), which take the encoded record through a valid and ready
+handshake. The parser (``ery_cmd_parse``) keeps the stage flow, the overflow pair, the check stage with
+the batch state and the encode stage. An OVF_WR leaves the input stage for a first-half register without
+waiting for the check stage, and the entry after it joins it there, so a pair enters the check stage as
+one command and overflow writes reach one token every two cycles while every other command keeps one a
+cycle. The 700-bit overflow codeword is too deep to encode in one cycle at 575 MHz. Its check bits are
+therefore computed in four parts on the way into the check stage, each over a quarter of the data with
+the rest held at zero, and the parts are XORed in the check stage beside the node and rule encoders. The
+token carries codeword bits [699:336] and the lane's mask side FIFO (``ery_ovf_mask_fifo``) bits [335:0].
+The mask FIFOs are written in the token's cycle and committed and rolled back with the token FIFOs, and
+each holds a largest batch. A lane pops its mask FIFO for each overflow write it admits. A read is pushed
+only in a cycle in which the read-back unit has a free entry, and its request goes to that unit in the
+same cycle.
 
 The completion writer writes 16-byte completions in ring order from a buffer of 128 entries and stops the
 fetch when the completion ring is full. The record of a command inside an open batch is marked as held

@@ -126,11 +126,13 @@ layout has been run.
   tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
   every row they read and every overflow entry.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
-  54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 (a reset value
-  that only an operation in the first two cycles after reset could see) is waived with its reason in
-  `dv/mutants/waivers.tsv`. The proofs at the top level (M46, M52) ran with the checker's guard against
-  pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
-  M65) from a free power-up state.
+  54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived with
+  its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first two
+  cycles after reset could see, and the statistics unit takes no operation before its counter
+  initialization ends, so the unit test of an operation in the first cycle that takes one
+  (`first_cycle_after_reset`) does not kill it. The proofs at the top level (M46, M52) ran with the
+  checker's guard against pulses on clocks and resets turned off, and those through the overflow and
+  read-back wrappers (M64, M65) from a free power-up state.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
   propagation is not checked.
 - Error injection covers node, rule-slot and overflow writes. Counter rows cannot be reached by a
@@ -146,8 +148,7 @@ layout has been run.
   (one flush per lane trip and record response).
 - The completion buffer (128 x 31 bits) sits in flops inside the completion writer rather than behind
   the RAM wrapper. It is under the wrapper's flop limit of 4,096 bits.
-- `rtl/ery_cmd_parse.sv` (about 1,040 lines), `rtl/ery_stats.sv` (930), `rtl/ery_export.sv` (800),
-  `rtl/ery_read_back.sv` (700) and `rtl/ery_overflow.sv` (650) are past the 600 lines at which a unit is
-  normally split.
+- `rtl/ery_export.sv` (about 800 lines) and `rtl/ery_read_back.sv` (700) are past the 600 lines at which
+  a unit is normally split.
 - The overflow protocol model checks three commands per run. Four commands also pass but take about
   four minutes, so the shipped size stays at three.
