@@ -12,13 +12,18 @@ ery_root_stage.sv
 ery_node_stage.sv
 ery_leaf_stage.sv
 ery_tree.sv
+ery_stats_select.sv
+ery_stats_rmw.sv
 ery_stats.sv
+ery_overflow_match.sv
 ery_overflow.sv
 ery_merge.sv
 ery_lane.sv
 ery_scrub.sv
 ery_err_log.sv
 ery_cmd_fetch.sv
+ery_cmd_check.sv
+ery_cmd_token.sv
 ery_cmd_parse.sv
 ery_cmd_cpl.sv
 ery_axi_wr_arb.sv
