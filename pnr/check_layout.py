@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Read the layout reports of one run, print its figures and fail unless it passes."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK_LINE = re.compile(r"^worst slack (max|min) (-?\d+(?:\.\d+)?)$")
+ROUTED_LINE = re.compile(r"^routed nets (\d+) of (\d+)$")
+UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
+CORNER_LINE = re.compile(r"^corner (\w+) (setup|hold)$")
+DRC_ENTRY = re.compile(r"^violation type:", re.IGNORECASE)
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def read_metrics(path, keys):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from None
+    missing = [key for key in keys if key not in metrics]
+    if missing:
+        raise ReportError(f"{path} lacks {', '.join(missing)}")
+    values = {}
+    for key in keys:
+        value = metrics[key]
+        if not isinstance(value, (int, float)):
+            raise ReportError(f"{path}: {key} is {value!r}, not a number")
+        values[key] = value
+    return values
+
+
+def read_signoff(path):
+    lines = [line.strip() for line in read_text(path).splitlines() if line.strip()]
+    if not lines or lines[0].split()[0] != "corners":
+        raise ReportError(f"{path}: no corner list on its first line")
+    slacks = {}
+    routed = unrouted = None
+    current = None
+    for line in lines[1:]:
+        if match := CORNER_LINE.match(line):
+            current = (match.group(1), match.group(2))
+        elif match := SLACK_LINE.match(line):
+            if current is None:
+                raise ReportError(f"{path}: slack before any corner: {line}")
+            kind = "setup" if match.group(1) == "max" else "hold"
+            if kind != current[1]:
+                raise ReportError(f"{path}: {match.group(1)} slack under {current[1]} of {current[0]}")
+            slacks[current] = float(match.group(2))
+            current = None
+        elif match := ROUTED_LINE.match(line):
+            routed = (int(match.group(1)), int(match.group(2)))
+        elif match := UNROUTED_LINE.match(line):
+            unrouted = int(match.group(1))
+        else:
+            raise ReportError(f"{path}: cannot read '{line}'")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if (corner, kind) not in slacks:
+                raise ReportError(f"{path}: no {kind} slack at corner {corner}")
+    if routed is None or unrouted is None:
+        raise ReportError(f"{path}: no count of routed nets")
+    return slacks, routed, unrouted
+
+
+def count_drc(path):
+    return sum(1 for line in read_text(path).splitlines() if DRC_ENTRY.match(line.strip()))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("flow_dir", type=Path, help="the flow's work folder (logs/, reports/ and results/ below it)")
+    parser.add_argument("--design", default="ery_pce_top")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+
+    tail = Path(args.platform) / args.design / args.variant
+    logs = args.flow_dir / "logs" / tail
+    reports = args.flow_dir / "reports" / tail
+    results = args.flow_dir / "results" / tail
+    try:
+        finish = read_metrics(logs / "6_report.json", (
+            "finish__design__instance__count", "finish__design__instance__count__stdcell",
+            "finish__design__instance__count__macros", "finish__design__instance__area",
+            "finish__design__instance__utilization", "finish__design__core__area"))
+        route = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
+        slacks, routed, unrouted = read_signoff(reports / "6_signoff.rpt")
+        drc_entries = count_drc(reports / "5_route_drc.rpt")
+        if not (results / "6_final.v").is_file() or not (results / "6_final.odb").is_file():
+            raise ReportError(f"{results} lacks 6_final.v or 6_final.odb")
+    except ReportError as error:
+        print(f"layout check: FAIL, {error}")
+        return 1
+
+    drc_errors = int(route["detailedroute__route__drc_errors"])
+    print(f"cells {finish['finish__design__instance__count']:.0f} "
+          f"({finish['finish__design__instance__count__stdcell']:.0f} standard cells, "
+          f"{finish['finish__design__instance__count__macros']:.0f} macros)")
+    print(f"area {finish['finish__design__instance__area']:.0f} um2 in a core of "
+          f"{finish['finish__design__core__area']:.0f} um2, utilization "
+          f"{100 * finish['finish__design__instance__utilization']:.1f}%")
+    for corner in CORNERS:
+        print(f"corner {corner}: worst setup slack {slacks[(corner, 'setup')]:.1f} ps, "
+              f"worst hold slack {slacks[(corner, 'hold')]:.1f} ps")
+    print(f"routed nets {routed[0]} of {routed[1]}, unrouted {unrouted}")
+    print(f"router DRC violations {drc_errors} ({drc_entries} in the DRC report)")
+
+    faults = []
+    for (corner, kind), slack in sorted(slacks.items()):
+        if slack < 0:
+            faults.append(f"negative {kind} slack at {corner}")
+    if unrouted or routed[0] != routed[1]:
+        faults.append("unrouted nets")
+    if drc_errors or drc_entries:
+        faults.append("router DRC violations")
+    if faults:
+        print("layout check: FAIL, " + "; ".join(faults))
+        return 1
+    print("layout check: pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,26 @@
+export PLATFORM = asap7
+export DESIGN_NAME = ery_pce_top
+export DESIGN_NICKNAME = ery_pce_top
+
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../syn/ery_pce.sdc)
+
+# memory macros of the RAM wrapper, with every platform macro listed so that any size maps
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner drives repair, both are timed
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# slack at each corner and unrouted nets, for the pass check
+export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)
