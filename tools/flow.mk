@@ -60,3 +60,71 @@ cd $(2) && env $(call cocotb_env,$(1),$(2)) \
   $(if $($(1)_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $($(1)_RANDOM_INIT)) > sim.log 2>&1; \
   echo $$? > rc
 endef
+
+# layout: gatesyn at the layout size, then laypnr under the stock flow with pnr/config.mk
+LAYPNR ?= /usr/local/bin/laypnr
+PNR_SIZE := 1
+PNR_THREADS ?= 4
+PNR_CONFIG := pnr/config.mk
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_SYNTH := $(PNR_DIR)/synth
+PNR_FLOW := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_FLOW)/results/asap7/$(TOP)/base
+PNR_NETLIST := $(PNR_RESULTS)/1_2_yosys.v
+PNR_SDC := $(PNR_RESULTS)/1_2_yosys.sdc
+
+pnr: filelist
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
+	@[ -x $(LAYPNR) ] || { echo "pnr: $(LAYPNR) is missing"; exit 1; }
+	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
+	@echo "pnr: gatesyn, $(TOP) SIZE=$(PNR_SIZE), log in $(PNR_SYNTH)/synth.log"
+	@start=$$(date +%s); \
+	$(GATESYN) tools/synth.tcl top=$(TOP) "files=$(RTL_FILES)" params=SIZE=$(PNR_SIZE) \
+	  "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
+	  sdc=$(SDC) out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages threads=$(THREADS) > $(PNR_SYNTH)/synth.log 2>&1 \
+	  || { tail -40 $(PNR_SYNTH)/synth.log; exit 1; }; \
+	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"
+	@grep -E '^Note: \[FLOW-040\]' $(PNR_SYNTH)/synth.log
+	@# an unchanged netlist keeps the stages that the flow has already finished
+	@cmp -s $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST) || cp $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST)
+	@cmp -s $(SDC) $(PNR_SDC) || cp $(SDC) $(PNR_SDC)
+	@echo "pnr: laypnr under $(FLOW_HOME), $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
+	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(TOP).v -o $(PNR_NETLIST) -o $(PNR_SDC) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	echo "pnr: layout took $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) pnr/check_layout.py $(PNR_FLOW) --design $(TOP)
+
+.PHONY: pnr
+
+# gate-level simulation of the layout size's synthesized netlist on Poppy, from unknown register values,
+# with the platform's cell models and the memory macros' simulation models
+GLS_DIR := $(abspath $(BUILD))/gls
+GLS_NETLIST ?= $(PNR_SYNTH)/$(TOP).v
+GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_RUNS := gls-reset gls-table1
+gls-reset_MODULE := dv.gls.test_reset_x
+gls-reset_FILTER := .
+gls-table1_MODULE := dv.tests.test_top
+gls-table1_FILTER := ^Table1Test$$
+
+gls:
+	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make pnr first"; exit 1; }
+	@$(MAKE) --no-print-directory -j 2 $(GLS_RUNS)
+	@$(PYTHON) -c "$$summarize_results" $(GLS_DIR) $(GLS_RUNS)
+
+$(GLS_RUNS): gls-%:
+	@mkdir -p $(GLS_DIR)/$@
+	@rm -f $(GLS_DIR)/$@/results.xml $(GLS_DIR)/$@/rc
+	@echo "gls: $* on Poppy, log in $(GLS_DIR)/$@/sim.log"
+	@cd $(GLS_DIR)/$@ && env COCOTB_TEST_MODULES=$($@_MODULE) "COCOTB_TEST_FILTER=$($@_FILTER)" \
+	  COCOTB_TOPLEVEL=$(TOP) TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(GLS_DIR)/$@/results.xml \
+	  COCOTB_RANDOM_SEED=$(SEED) ERY_SIZE=$(PNR_SIZE) PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) "GPI_USERS=$(GPI_USERS)" \
+	  PYTHONPATH=$(CURDIR) $(POPPY) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) -nospecify \
+	  $(GLS_CELLS) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) $(GLS_NETLIST) --top $(TOP) > sim.log 2>&1; \
+	  echo $$? > rc
+
+.PHONY: gls $(GLS_RUNS)

@@ -30,7 +30,12 @@ foreach param $arg(params) {
 read_rtl {*}$rtl_options {*}$arg(files)
 read_sdc $arg(sdc)
 
-synthesize -effort medium
+# stages=DIR keeps the inner stages that guide the equivalence check
+if {[info exists arg(stages)]} {
+  synthesize -effort medium -stages $arg(stages)
+} else {
+  synthesize -effort medium
+}
 
 # the estimate buffers wide nets as layout will; report_checks leaves them unbuffered
 report_estimate -path_count 4 > $out/worst_paths.txt
