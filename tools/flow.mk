@@ -128,3 +128,17 @@ $(GLS_RUNS): gls-%:
 	  echo $$? > rc
 
 .PHONY: gls $(GLS_RUNS)
+
+# the routed netlist of make pnr against the RTL, with eqcheck
+PNR_EQUIV_DIR := $(PNR_DIR)/equiv
+
+pnr-equiv:
+	@[ -f $(PNR_RESULTS)/6_final.v ] || { echo "pnr-equiv: $(PNR_RESULTS)/6_final.v is missing, run make pnr first"; exit 1; }
+	@echo "pnr-equiv: eqcheck, routed $(TOP) SIZE=$(PNR_SIZE) against the RTL, log in $(PNR_DIR)/equiv.log"
+	@start=$$(date +%s); \
+	tools/pnr_equiv.sh -G SIZE=$(PNR_SIZE) $(TOP) $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/stages $(PNR_EQUIV_DIR) \
+	  > $(PNR_DIR)/equiv.log 2>&1; status=$$?; \
+	grep -E 'Verdict' $(PNR_DIR)/equiv.log || tail -20 $(PNR_DIR)/equiv.log; \
+	echo "pnr-equiv: exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
+
+.PHONY: pnr-equiv
