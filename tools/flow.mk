@@ -62,7 +62,7 @@ cd $(2) && env $(call cocotb_env,$(1),$(2)) \
 endef
 
 # layout: gatesyn at the layout size, then laypnr under the stock flow with pnr/config.mk
-LAYPNR ?= /usr/local/bin/laypnr
+LAYPNR ?= $(shell command -v laypnr)
 PNR_SIZE := 1
 PNR_THREADS ?= 4
 PNR_CONFIG := pnr/config.mk
@@ -75,7 +75,7 @@ PNR_SDC := $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr: filelist
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
-	@[ -x $(LAYPNR) ] || { echo "pnr: $(LAYPNR) is missing"; exit 1; }
+	@[ -n "$(LAYPNR)" ] && [ -x "$(LAYPNR)" ] || { echo "pnr: laypnr is not on the PATH"; exit 1; }
 	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
 	@echo "pnr: gatesyn, $(TOP) SIZE=$(PNR_SIZE), log in $(PNR_SYNTH)/synth.log"
 	@start=$$(date +%s); \

@@ -32,7 +32,7 @@ mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
 cp -r "$hints" "$out/in/stages"
 
-flow=${FLOW_HOME:-/opt/orfs/flow}
+flow=${FLOW_HOME:?set FLOW_HOME to the flow scripts}
 lib=$flow/platforms/asap7/lib/NLDM
 macros=$(ls "$lib"/fakeram*.lib "$lib"/fakeregfile*.lib)
 cells="$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
