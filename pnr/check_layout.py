@@ -8,7 +8,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SLACK_LINE = re.compile(r"^worst slack (max|min) (-?\d+(?:\.\d+)?)$")
+GROUP_HEADER = re.compile(r"^Group\s+Slack$")
+RULE_LINE = re.compile(r"^-+$")
+GROUP_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 ROUTED_LINE = re.compile(r"^routed nets (\d+) of (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 CORNER_LINE = re.compile(r"^corner (\w+) (setup|hold)$")
@@ -52,23 +54,26 @@ def read_signoff(path):
     for line in lines[1:]:
         if match := CORNER_LINE.match(line):
             current = (match.group(1), match.group(2))
-        elif match := SLACK_LINE.match(line):
+            if current in slacks:
+                raise ReportError(f"{path}: {current[1]} of corner {current[0]} given twice")
+            slacks[current] = None
+        elif GROUP_HEADER.match(line) or RULE_LINE.match(line):
             if current is None:
-                raise ReportError(f"{path}: slack before any corner: {line}")
-            kind = "setup" if match.group(1) == "max" else "hold"
-            if kind != current[1]:
-                raise ReportError(f"{path}: {match.group(1)} slack under {current[1]} of {current[0]}")
-            slacks[current] = float(match.group(2))
-            current = None
+                raise ReportError(f"{path}: slack table before any corner: {line}")
         elif match := ROUTED_LINE.match(line):
             routed = (int(match.group(1)), int(match.group(2)))
+            current = None
         elif match := UNROUTED_LINE.match(line):
             unrouted = int(match.group(1))
+            current = None
+        elif (match := GROUP_LINE.match(line)) and current is not None:
+            slack = float(match.group(2))
+            slacks[current] = slack if slacks[current] is None else min(slacks[current], slack)
         else:
             raise ReportError(f"{path}: cannot read '{line}'")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
-            if (corner, kind) not in slacks:
+            if slacks.get((corner, kind)) is None:
                 raise ReportError(f"{path}: no {kind} slack at corner {corner}")
     if routed is None or unrouted is None:
         raise ReportError(f"{path}: no count of routed nets")

@@ -1,4 +1,4 @@
-# worst slack at each corner and the count of unrouted signal nets, one item a line
+# worst slack of each path group at each corner and the count of unrouted signal nets, one item a line
 
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set channel [open $report_file w]
@@ -9,11 +9,11 @@ foreach corner $::env(CORNERS) {
   set channel [open $report_file a]
   puts $channel "corner $corner setup"
   close $channel
-  report_worst_slack -max -corner $corner -digits 2 >> $report_file
+  report_checks -path_delay max -corner $corner -format slack_only -digits 2 >> $report_file
   set channel [open $report_file a]
   puts $channel "corner $corner hold"
   close $channel
-  report_worst_slack -min -corner $corner -digits 2 >> $report_file
+  report_checks -path_delay min -corner $corner -format slack_only -digits 2 >> $report_file
 }
 
 # a signal net with two or more pins and no wire is unrouted
