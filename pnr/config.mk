@@ -22,10 +22,5 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# placement without timing, because its rebuffering chains the reset net; the resizer and the repair
-# after the clock tree time the design
-export GPL_TIMING_DRIVEN = 0
-export PRE_RESIZE_TCL = $(abspath $(dir $(DESIGN_CONFIG))pre_resize.tcl)
-
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)
