@@ -111,9 +111,10 @@ gls-reset_FILTER := .
 gls-table1_MODULE := dv.tests.test_top
 gls-table1_FILTER := ^Table1Test$$
 
+# one run at a time, because each takes 7 to 9 GB
 gls:
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make pnr first"; exit 1; }
-	@$(MAKE) --no-print-directory -j 2 $(GLS_RUNS)
+	@$(MAKE) --no-print-directory -j 1 $(GLS_RUNS)
 	@$(PYTHON) -c "$$summarize_results" $(GLS_DIR) $(GLS_RUNS)
 
 $(GLS_RUNS): gls-%:
