@@ -79,6 +79,8 @@ async def reset_leaves_controls_known(dut):
         checked += 1
         if len(faults) > 20:
             break
+        if cycle % 500 == 0:
+            dut._log.info("cycle %d after reset, %d faults", cycle, len(faults))
         arready = levels["s_axil_arready"] == "1"
         read_seen = read_seen or levels["s_axil_rvalid"] == "1"
         await FallingEdge(dut.clk)
