@@ -26,7 +26,7 @@ SLANG_WAIVERS := rtl/ery_pce.slang
 .PHONY: help lint elab test mutants model synth clean filelist
 
 help:
-	@echo "targets: lint elab test mutants model synth clean"
+	@echo "targets: lint elab test mutants model synth pnr pnr-equiv gls clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator
