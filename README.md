@@ -71,14 +71,19 @@ This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the 
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
 of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `SIM=verilator` runs the same
 suites on Verilator. `make model` runs the three Murphi protocol models outside CI, and `make synth`
-synthesizes the full-size top. The tools behind each target, the simulator that `make test` uses by
+synthesizes the full-size top. `make pnr` synthesizes and lays out the reduced top at the slow and fast
+corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and `pnr/check_layout.py` fails it on any
+unrouted net, router DRC violation or negative slack. `make pnr-equiv` proves the routed netlist equal
+to the RTL, and `make gls` runs one top-level test and a reset check from unknown values on the
+synthesized netlist. The tools behind each target, the simulator that `make test` uses by
 default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
 
 ## Configurations
 
 One configuration struct (`ery_pkg::ery_cfg_t`) sets every size, selected by the top parameter `SIZE`.
-Simulation uses the reduced size, and the layout run will too. The `top_full`, `stats_full`,
-`overflow_full` and `regs_full` suites run the full size.
+Simulation uses the reduced size, and `make pnr` lays out the whole reduced top (752,701 cells and 700
+memory macros after synthesis). The `top_full`, `stats_full`, `overflow_full` and `regs_full` suites
+run the full size.
 
 | Item | Full (`SIZE=0`) | Reduced (`SIZE=1`) |
 | --- | --- | --- |
@@ -104,12 +109,14 @@ Simulation uses the reduced size, and the layout run will too. The `top_full`, `
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
+| Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
+| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
+| Layout, reduced top (SIZE 1) whole, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: no run has reached routing; core 461,256 um2 at 40% utilization; worst setup slack -239 ps at WC after placement (13 endpoints), -460 ps after the clock tree and the first repair pass (233 endpoints), all on the synchronized reset net; 41 minutes to the end of placement on a loaded machine | `make pnr` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
 reports -817 ps before any buffering repair, on wide nets that layout buffers. The worst estimated path
 runs inside a lane's scrubber, from the corrected data register into the re-encoded codeword. The full
-syndrome check of every overflow entry on the lookup path accounts for about 270,000 of the cells. No
-layout has been run.
+syndrome check of every overflow entry on the lookup path accounts for about 270,000 of the cells.
 
 ## Known issues
 
@@ -117,8 +124,20 @@ layout has been run.
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
   starts with a full credit can fall below seven in eight.
-- The full-size synthesis meets 575 MHz by the estimate alone. No layout and no `make pnr` have been
-  run.
+- The full-size synthesis meets 575 MHz by the estimate alone.
+- `make pnr` fails timing on the synchronized reset. `rst_n_sync` clears about 10,700 registers
+  across the whole die and gates the handshake outputs, and the layout buffers it as a chain of some
+  50 buffers, so recovery checks and the gated outputs miss the clock by up to 460 ps at WC after the
+  first repair. The fix belongs in the RTL: a registered copy of the reset per unit, or a reset
+  distribution that takes more than one cycle, and outputs gated by a local register. No run has
+  reached routing, so routing, DRC and the fast corner are unmeasured.
+- The routed netlist has not been checked for equivalence, because no layout has finished. The check
+  (`make pnr-equiv`) runs with the equivalence checker's guard against pulses on clears turned off,
+  which the reset synchronizer cannot meet (see `tools/README.rst`). A check of the synthesized
+  reduced top from reset ran 22 minutes without a verdict and was stopped for memory.
+- `Table1Test` has not been run on the synthesized netlist (`make gls`, `gls-table1`). The netlist
+  simulates at about 3.4 ns of simulated time per second and needs 7 to 9 GB, so the test would take
+  hours. The reset check (`gls-reset`) passes on the netlist.
 - The coverage and formal targets do not exist yet.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
