@@ -35,6 +35,9 @@ include tools/flow.mk
 # cocotb suites
 include dv/sim.mk
 
+# line and branch coverage, and the Verilator builds that it shares with the test runs
+include dv/coverage.mk
+
 # every listed file exists and every RTL file is listed
 filelist:
 	@status=0; \

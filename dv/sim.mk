@@ -4,12 +4,28 @@ TEST_JOBS ?= $(shell nproc)
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
-SUITES := top top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
+
+# the top module's tests run as parts side by side, each a list of test classes, and the last part takes every
+# test that no other part names; the suite top runs them all in one process
+TOP_PARTS := top_1 top_2 top_3 top_4
+top_1_TESTS := StampWrapTest
+top_2_TESTS := UpdatesUnderTrafficTest
+top_3_TESTS := RandomAclTest RandomFirewallTest RandomIpChainTest
+
+SUITES := $(TOP_PARTS) top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
 top_PARAMS := SIZE=1
 top_RANDOM_INIT := ery_pce_top
+
+empty :=
+space := $(empty) $(empty)
+test_alternatives = $(subst $(space),|,$(strip $(1)))
+$(foreach part,$(TOP_PARTS),$(foreach item,MODULE TOPLEVEL PARAMS RANDOM_INIT,$(eval $(part)_$(item) := $(top_$(item)))))
+$(foreach part,$(filter-out $(lastword $(TOP_PARTS)),$(TOP_PARTS)),\
+  $(eval $(part)_FILTER := \.($(call test_alternatives,$($(part)_TESTS)))$$$$))
+$(lastword $(TOP_PARTS))_FILTER := ^(?!.*\.($(call test_alternatives,$(foreach part,$(TOP_PARTS),$($(part)_TESTS))))$$)
 
 top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
@@ -142,29 +158,22 @@ COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
 define cocotb_env
 COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
 COCOTB_RESULTS_FILE=$(2)/results.xml COCOTB_RANDOM_SEED=$(SEED) $(addprefix ERY_,$($(1)_PARAMS)) \
+$(if $($(1)_FILTER),'COCOTB_TEST_FILTER=$($(1)_FILTER)') ERY_COVERAGE_FILE=$(2)/cover_points.yml \
 PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) "GPI_USERS=$(GPI_USERS)" PYTHONPATH=$(CURDIR)
 endef
 
-# cocotb's own Verilator flow; the binary ignores the compile options that it is handed again
-# the generated model is split into small functions, because the lanes inlined into one function take the C++
-# compiler over ten minutes
+# Verilator runs a build shared by every suite of the same toplevel and parameters (dv/coverage.mk)
 define sim_verilator
-env "COMPILE_ARGS=--assert --timing -Wno-fatal --output-split-cfuncs 2000 $(addprefix -G,$($(1)_PARAMS)) \
-  $(if $($(1)_RANDOM_INIT),--x-initial unique)" \
-  "COCOTB_PLUSARGS=$(if $($(1)_RANDOM_INIT),+verilator+rand+reset+2 +verilator+seed+$(SEED))" \
-  $(addprefix ERY_,$($(1)_PARAMS)) PYTHONPATH=$(CURDIR) \
-  $(MAKE) --no-print-directory -C $(2) -f $(COCOTB_MAKEFILES)/Makefile.sim SIM=verilator TOPLEVEL_LANG=verilog \
-  "VERILOG_SOURCES=$(addprefix $(CURDIR)/,$(MACRO_MODELS) $(RTL_FILES) $($(1)_SOURCES))" \
-  COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_RESULTS_FILE=$(2)/results.xml \
-  COCOTB_RANDOM_SEED=$(SEED) SIM_BUILD=$(2)/sim_build > $(2)/sim.log 2>&1; \
-  echo $$? > $(2)/rc
+$(call verilator_run,$(1),$(2))
 endef
 
 ifeq ($(value sim_$(SIM)),)
 $(error SIM=$(SIM): no such simulator in tools/flow.mk or dv/sim.mk)
 endif
 
-SUITE_RUNS := $(addprefix suite-,$(TESTS))
+# top stays a suite of its own for single runs and the mutant rows that name its tests
+ALL_SUITES := $(sort $(SUITES) top $(TESTS))
+SUITE_RUNS := $(addprefix suite-,$(ALL_SUITES))
 
 # the exit code is kept beside the results, because a simulator may exit 0 on a failed test or report a
 # failed assertion only in its exit code
@@ -176,7 +185,7 @@ test: filelist
 	  case " $(foreach suite,$(SUITES),$($(suite)_MODULE)) " in *" $$module "*) ;; \
 	    *) echo "test: $$file belongs to no suite in dv/sim.mk"; status=1;; esac; \
 	done; exit $$status
-	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(SUITE_RUNS)
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix suite-,$(TESTS))
 	@$(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS)
 
 $(SUITE_RUNS): suite-%:

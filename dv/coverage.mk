@@ -1,0 +1,62 @@
+# line and branch coverage of rtl/ on Verilator, and the merged cover points of the top-level suites
+COVERAGE_SUITES ?= $(SUITES)
+COVERAGE_LINE_MIN ?= 90
+COVERAGE_BRANCH_MIN ?= 90
+COVERAGE_DIR := $(abspath $(BUILD))/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+VERILATOR_COVERAGE ?= verilator_coverage
+VERILATOR_BUILD_DIR := $(abspath $(BUILD))/verilator
+VERILATOR_BUILD_JOBS ?= 4
+
+# one Verilator build per toplevel, parameters and start state, shared by every suite that names it
+verilator_key = $($(1)_TOPLEVEL)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_RANDOM_INIT),_random)
+VERILATOR_KEYS := $(sort $(foreach suite,$(SUITES),$(call verilator_key,$(suite))))
+COCOTB_LIB_DIR = $(shell cocotb-config --lib-dir)
+COCOTB_VERILATOR_MAIN = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
+
+# every build counts line and branch points, so the test runs on Verilator and coverage share it
+VERILATOR_SIM_OPTIONS := --assert --timing -Wno-fatal --output-split-cfuncs 2000 --timescale 1ns/1ps \
+  --coverage-line dv/coverage/coverage.vlt
+
+# $(1) key, $(2) a suite of it
+define verilator_build_rule
+$(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) dv/coverage/coverage.vlt $(RTL_LIST)
+	@mkdir -p $(VERILATOR_BUILD_DIR)/$(1)
+	@echo "verilator: building $($(2)_TOPLEVEL) $($(2)_PARAMS), log in $(VERILATOR_BUILD_DIR)/$(1)/build.log"
+	@$(VERILATOR) -cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Mdir $(VERILATOR_BUILD_DIR)/$(1) \
+	  --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
+	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $(COCOTB_VERILATOR_MAIN) \
+	  > $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -30 $(VERILATOR_BUILD_DIR)/$(1)/build.log; rm -f $$@; exit 1; }
+endef
+$(foreach key,$(VERILATOR_KEYS),$(eval $(call verilator_build_rule,$(key),$(firstword $(foreach suite,$(SUITES),$(if $(filter $(key),$(call verilator_key,$(suite))),$(suite)))))))
+
+# $(1) suite, $(2) its build folder; the coverage data and the cover points stay in the folder
+define verilator_run
+cd $(2) && rm -f coverage.dat cover_points.yml && env $(call cocotb_env,$(1),$(2)) \
+  $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(1))/Vtop +verilator+coverage+file+$(2)/coverage.dat \
+  $(if $($(1)_RANDOM_INIT),+verilator+rand+reset+2 +verilator+seed+$(SEED)) > sim.log 2>&1; \
+  echo $$? > rc
+endef
+
+COVERAGE_RUNS := $(addprefix coverage-,$(COVERAGE_SUITES))
+
+coverage: filelist
+	@rm -rf $(COVERAGE_DIR)
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(COVERAGE_RUNS)
+	@$(PYTHON) -m dv.coverage.report --runs $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
+	  --top-suites "$(foreach suite,$(COVERAGE_SUITES),$(if $(filter $(TOP),$($(suite)_TOPLEVEL)),$(suite)))" \
+	  --rtl "$(RTL_FILES)" --exclusions $(COVERAGE_EXCLUSIONS) --merge-tool $(VERILATOR_COVERAGE) \
+	  --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN)
+
+$(foreach suite,$(SUITES),$(eval coverage-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop))
+$(if $(filter verilator,$(SIM)),$(foreach suite,$(SUITES),$(eval suite-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop)))
+
+$(COVERAGE_RUNS): coverage-%:
+	@mkdir -p $(COVERAGE_DIR)/$*
+	@echo "coverage: $* on Verilator"
+	@$(call verilator_run,$*,$(COVERAGE_DIR)/$*)
+
+.PHONY: coverage $(COVERAGE_RUNS)
