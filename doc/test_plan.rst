@@ -1457,6 +1457,32 @@ bins. The statuses BAD_SLOT, BAD_LANE and NOT_SUPPORTED cannot occur in the bloc
 needs a counter row error that only the memory models can plant, which no top-level test samples. They
 have no bin, and the ``excluded`` section of ``coverage_top.yml`` lists each of them with the reason.
 
+Code coverage
+-------------
+
+``make coverage`` measures line and branch coverage of the RTL in ``rtl/`` with Verilator. Every suite
+of ``dv/sim.mk`` runs on a Verilator build with line coverage on, which also counts branches. Verilator
+marks each point with its type, ``line`` for a block of statements and ``branch`` for each arm of an
+``if`` or a conditional operator, and ``dv/coverage/report.py`` keeps the two apart. A source line counts
+as covered when every line point on it was hit. The testbench wrappers in ``dv/unit`` and the memory
+models in ``dv/sim_models`` are left out of the build's coverage. One build serves every suite of the
+same toplevel, size and start state, so the top-level suites share one build per size. The data of all
+runs is merged with ``verilator_coverage``. The script prints the line and branch figures of each RTL
+file beside the total, lists every unhit line and branch in ``build/coverage/holes.txt`` and writes the
+annotated sources to ``build/coverage/annotated``.
+
+The target fails when the lines or the branches of ``rtl/`` as a whole fall below 90 %, when a suite
+does not build, fails a test, exits with an error or leaves no coverage data, and when a file of
+``rtl/ery_pce.f`` has no point in the merged data. It also merges the cover point files of the top-level
+suites and fails on any bin that is neither hit nor listed with a reason in ``EXCLUDED`` of
+``dv/tb/coverage_points.py``, and prints those bins.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. A row names either the
+assertion blocks under ```ifndef SYNTHESIS``, which are left out whole, or one source line by its text.
+Only logic that no input can reach may be excluded by its text, such as a ``default`` arm that the enums
+cannot take or a configuration check, and a row that a run hits fails the target. A row that matches no
+point fails it as well, so the file keeps up with the RTL.
+
 Mutation testing
 ----------------
 

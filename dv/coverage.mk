@@ -11,12 +11,12 @@ VERILATOR_BUILD_JOBS ?= 4
 # one Verilator build per toplevel, parameters and start state, shared by every suite that names it
 verilator_key = $($(1)_TOPLEVEL)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_RANDOM_INIT),_random)
 VERILATOR_KEYS := $(sort $(foreach suite,$(SUITES),$(call verilator_key,$(suite))))
-COCOTB_LIB_DIR = $(shell cocotb-config --lib-dir)
-COCOTB_VERILATOR_MAIN = $(shell cocotb-config --share)/lib/verilator/verilator.cpp
+COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $$(shell cocotb-config --lib-dir))$(COCOTB_LIB_DIR)
+COCOTB_VERILATOR_MAIN = $(eval COCOTB_VERILATOR_MAIN := $$(shell cocotb-config --share)/lib/verilator/verilator.cpp)$(COCOTB_VERILATOR_MAIN)
 
 # every build counts line and branch points, so the test runs on Verilator and coverage share it
 VERILATOR_SIM_OPTIONS := --assert --timing -Wno-fatal --output-split-cfuncs 2000 --timescale 1ns/1ps \
-  --coverage-line dv/coverage/coverage.vlt
+  --coverage-line --output-groups 0 dv/coverage/coverage.vlt
 
 # $(1) key, $(2) a suite of it
 define verilator_build_rule
@@ -25,9 +25,9 @@ $(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) d
 	@echo "verilator: building $($(2)_TOPLEVEL) $($(2)_PARAMS), log in $(VERILATOR_BUILD_DIR)/$(1)/build.log"
 	@$(VERILATOR) -cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Mdir $(VERILATOR_BUILD_DIR)/$(1) \
 	  --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
-	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
-	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $(COCOTB_VERILATOR_MAIN) \
+	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $$(COCOTB_VERILATOR_MAIN) \
 	  > $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1 \
 	  || { tail -30 $(VERILATOR_BUILD_DIR)/$(1)/build.log; rm -f $$@; exit 1; }
 endef

@@ -9,8 +9,11 @@ TEST_JOBS ?= $(shell nproc)
 # test that no other part names; the suite top runs them all in one process
 TOP_PARTS := top_1 top_2 top_3 top_4
 top_1_TESTS := StampWrapTest
-top_2_TESTS := UpdatesUnderTrafficTest
-top_3_TESTS := RandomAclTest RandomFirewallTest RandomIpChainTest
+top_2_TESTS := RegisterResetTest RegisterAccessTest Table1Test RandomAclTest RandomFirewallTest RandomIpChainTest \
+  UpdatesUnderTrafficTest
+top_3_TESTS := ValidationTest ReadValidationTest OverflowPairTest ErrorResultsTest TreeMoveTest \
+  LeafSplitUnderTrafficTest LeafDoubleErrorTest FetchBusErrorTest ResetHandshakeTest BackpressureTest \
+  MidTrafficResetTest SaturatedUpdatesTest
 
 SUITES := $(TOP_PARTS) top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back
 
@@ -185,6 +188,9 @@ test: filelist
 	  case " $(foreach suite,$(SUITES),$($(suite)_MODULE)) " in *" $$module "*) ;; \
 	    *) echo "test: $$file belongs to no suite in dv/sim.mk"; status=1;; esac; \
 	done; exit $$status
+	@for name in $(foreach part,$(TOP_PARTS),$($(part)_TESTS)); do \
+	  grep -q "^class $$name(" $(subst .,/,$(top_MODULE)).py || { echo "test: $$name is no test of $(top_MODULE)"; exit 1; }; \
+	done
 	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix suite-,$(TESTS))
 	@$(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS)
 

@@ -63,16 +63,29 @@ register header `include/ery_pce_regs.h`.
 ## Build and test
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
-`test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
-of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `SIM=verilator` runs the same
-suites on Verilator. `make model` runs the three Murphi protocol models outside CI, and `make synth`
-synthesizes the full-size top. The tools behind each target, the simulator that `make test` uses by
-default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
+`test` runs the cocotb suites of `dv/sim.mk` on the team's simulator, with the concurrent assertions on,
+and `mutants` runs the mutant rows of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`.
+`formal` runs the proofs of `dv/formal`. `SIM=verilator` runs the same suites on Verilator.
+
+`coverage` runs every suite of `dv/sim.mk` again on Verilator with line and branch coverage of `rtl/`,
+merges the data of all runs and fails below 90 % of the lines or of the branches. It prints the figures
+of each RTL file beside the total and lists the unhit lines and branches in `build/coverage/holes.txt`.
+It also merges the cover points of the top-level suites and fails on any bin that is neither hit nor
+excluded with a reason. The exclusions and their reasons are in `dv/coverage/exclusions.tsv`, and
+`doc/test_plan.rst` gives the rules. Verilator builds each toplevel once per size, and every suite of that
+build shares it, in `coverage` as in `make test SIM=verilator`. The tests of `dv/tests/test_top.py` run
+as four suites side by side (`top_1` to `top_4`, each a list of test classes in `dv/sim.mk`), and
+`make test TESTS=top` still runs them in one process. `TEST_JOBS` sets the number of suites that run at
+once (all cores unless given).
+
+`make model` runs the three Murphi protocol models outside CI, and `make synth` synthesizes the
+full-size top. The tools behind each target, the simulator that `make test` uses by default, their
+versions and the scripts are in `tools/` (see `tools/README.rst`).
 
 ## Configurations
 
