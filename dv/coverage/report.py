@@ -72,6 +72,19 @@ def synthesis_off_lines(lines):
     return inside
 
 
+def function_lines(lines, name):
+    """Line numbers of every function called name, from its header to its endfunction."""
+    inside = set()
+    start = None
+    for number, text in enumerate(lines, 1):
+        if start is None and re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", text):
+            start = number
+        if start is not None and re.match(r"\s*endfunction\b", text):
+            inside.update(range(start, number + 1))
+            start = None
+    return inside
+
+
 def read_exclusions(path, failures):
     rows = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -84,8 +97,9 @@ def read_exclusions(path, failures):
             failures.add(f"{path}:{number}: an exclusion needs a file, a match, a point and a reason")
             continue
         row = dict(zip(EXCLUSION_COLUMNS, fields), number=number, used=0)
-        if not (row["match"] == "ifndef SYNTHESIS" or row["match"].startswith("text:")):
-            failures.add(f"{path}:{number}: match must be 'ifndef SYNTHESIS' or 'text:<source line>'")
+        if not (row["match"] == "ifndef SYNTHESIS" or row["match"].startswith(("text:", "function:"))):
+            failures.add(f"{path}:{number}: match must be 'ifndef SYNTHESIS', 'text:<source line>' or "
+                         "'function:<name>'")
             continue
         rows.append(row)
     return rows
@@ -97,10 +111,17 @@ def excluded_by(row, file, line, kind, comment, sources):
     point_kind, _, point_comment = row["point"].partition(":")
     if point_kind not in ("*", kind) or (point_comment and point_comment != comment):
         return False
-    lines = sources[file]
-    if row["match"] == "ifndef SYNTHESIS":
-        return line in synthesis_off_lines(lines)
-    return 0 < line <= len(lines) and lines[line - 1].strip() == row["match"][len("text:"):].strip()
+    lines = row.setdefault("lines", {})
+    if file not in lines:
+        text = sources[file]
+        if row["match"] == "ifndef SYNTHESIS":
+            lines[file] = synthesis_off_lines(text)
+        elif row["match"].startswith("function:"):
+            lines[file] = function_lines(text, row["match"][len("function:"):].strip())
+        else:
+            wanted = row["match"][len("text:"):].strip()
+            lines[file] = {number for number, source in enumerate(text, 1) if source.strip() == wanted}
+    return line in lines[file]
 
 
 def check_runs(runs, suites, failures):
