@@ -7,6 +7,8 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_BUILD_DIR := $(abspath $(BUILD))/verilator
 VERILATOR_BUILD_JOBS ?= 4
+# -O1 in place of Verilator's -Os, which takes the C++ compiler far longer on the generated model of the top
+VERILATOR_OPT_FAST ?= -O1
 
 # one Verilator build per toplevel, parameters and start state, shared by every suite that names it
 verilator_key = $($(1)_TOPLEVEL)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_RANDOM_INIT),_random)
@@ -23,8 +25,8 @@ define verilator_build_rule
 $(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) dv/coverage/coverage.vlt $(RTL_LIST)
 	@mkdir -p $(VERILATOR_BUILD_DIR)/$(1)
 	@echo "verilator: building $($(2)_TOPLEVEL) $($(2)_PARAMS), log in $(VERILATOR_BUILD_DIR)/$(1)/build.log"
-	@$(VERILATOR) -cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -Mdir $(VERILATOR_BUILD_DIR)/$(1) \
-	  --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
+	@$(VERILATOR) -cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT_FAST)" \
+	  -Mdir $(VERILATOR_BUILD_DIR)/$(1) --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
 	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
 	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $$(COCOTB_VERILATOR_MAIN) \
