@@ -33,9 +33,13 @@ Suites
 ------
 
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
-given).
+given). The tests of ``dv/tests/test_top.py`` run as the four suites ``top_1`` to ``top_4``, side by side.
+Each of the first three names its test classes in ``dv/sim.mk`` and the last takes every other test of
+the module, so a new test joins ``top_4``. The suite ``top`` runs the whole module in one process, for
+single runs and the mutant rows that name its tests.
 
-The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT``,
+The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``top_RANDOM_INIT`` (which the
+four parts take over),
 ``top_full_RANDOM_INIT``, ``update_RANDOM_INIT``, ``protect_RANDOM_INIT``, ``stats_top_RANDOM_INIT``,
 ``regs_RANDOM_INIT``, ``regs_full_RANDOM_INIT``, ``overflow_top_RANDOM_INIT`` and
 ``readback_RANDOM_INIT`` to ``ery_pce_top``, and the simulator gives every register of the top a random
@@ -51,7 +55,7 @@ initial state.
      - Top level
      - Size
      - Tests
-   * - ``top``
+   * - ``top_1`` to ``top_4``, ``top``
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_top.py``

@@ -260,3 +260,27 @@ async def reset_clears_everything(dut):
     for _ in range(100):
         await bench.step(pick(rng, pool, 0.2), corrected=1)
     await bench.drain()
+
+
+@cocotb.test()
+async def counts_saturate(dut):
+    """A held location repeated in every cycle of a full log, beside new locations that are all dropped,
+    until the entry's count and the dropped count both stay at their largest value."""
+    bench = LogBench(dut)
+    await bench.start()
+    rng = random.Random(26)
+    pool = location_pool(rng, LOG_ENTRIES + 400)
+    held, fresh = pool[:LOG_ENTRIES], pool[LOG_ENTRIES:]
+    for location in held:
+        await bench.step({port_of(location): location})
+    hot = held[0]
+    for _ in range(COUNT_MAX + 16):
+        events = {port_of(hot): hot}
+        for location in rng.sample(fresh, 8):
+            events.setdefault(port_of(location), location)
+        await bench.step(events)
+    await bench.drain()
+    if bench.model.dropped != COUNT_MAX or bench.model.entries[hot][0] != COUNT_MAX:
+        raise CheckError(f"the model holds {bench.model.entries[hot][0]} repeats and {bench.model.dropped} drops")
+    if read(dut.head_count) != COUNT_MAX or read(dut.dropped) != COUNT_MAX:
+        raise CheckError(f"head count {read(dut.head_count):#x} and dropped {read(dut.dropped):#x} after saturation")
