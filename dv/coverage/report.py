@@ -165,10 +165,12 @@ def report_code(points, rtl, exclusions, args, failures):
     sources = {file: (REPO / file).read_text(errors="replace").splitlines() for file in rtl}
     kept = {}
     excluded = {}
+    measured = set()
     for key, count in points.items():
         file = relative(key[0])
         if file not in sources or key[3] not in KINDS:
             continue
+        measured.add(file)
         key = (file,) + key[1:]
         rows = [row for row in exclusions if excluded_by(row, file, key[1], key[3], key[4], sources)]
         if not rows:
@@ -192,7 +194,7 @@ def report_code(points, rtl, exclusions, args, failures):
         line_hits = [covered for (name, _), covered in lines.items() if name == file]
         branch_hits = [covered for key, covered in branches.items() if key[0] == file]
         excluded_here = sum(1 for key in excluded if key[0] == file)
-        if not line_hits and not branch_hits:
+        if file not in measured:
             failures.add(f"{file}: no line or branch point in the coverage data")
             continue
         figures = (sum(line_hits), len(line_hits), sum(branch_hits), len(branch_hits))
