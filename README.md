@@ -109,13 +109,14 @@ Simulation uses the reduced size, and the layout run will too. The `top_full`, `
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical | `make test` (`top_full`, `FullSizeLatencyTest`) |
-| Latency, reduced size, every key | identical | 24 cycles, identical | `make test` (`top`) |
-| Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | `make test` (`top`, `SaturatedUpdatesTest`) |
+| Latency, reduced size, every key | identical | 24 cycles, identical | `make test` (`top_1` to `top_4`) |
+| Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | `make test` (`top_3`, `SaturatedUpdatesTest`) |
 | Keys per cycle, keys, updates and maintenance saturated | at least 7 in 8 per lane | 0.871 to 0.874 per window, within 7W/8 − B − 1 (see known issues) | `make test` (`protect`, `MaintenanceProgressTest`) |
-| Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top`, `WriteRateTest`) |
-| The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top`, `BurstyWriteRateTest`) |
+| Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top_4`, `WriteRateTest`) |
+| The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
+| Line and branch coverage of `rtl/`, every suite | at least 90 % of each | not measured over every suite (see known issues); UNITFIGURE | `make coverage` (COVSUITES) |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
@@ -132,9 +133,15 @@ layout has been run.
   starts with a full credit can fall below seven in eight.
 - The full-size synthesis meets 575 MHz by the estimate alone. No layout and no `make pnr` have been
   run.
-- The coverage and formal targets do not exist yet.
-- `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
-  at. The `top` suite and the mutant runs take most of it.
+- `.ci/run` calls `make formal`, whose target comes with the proofs in `dv/formal/formal.mk`. Without that
+  file the run stops at `formal`.
+- `make coverage` has not yet finished a run over every suite, so the 90 % line and branch figures over
+  `rtl/` are not measured (see Measured results). The full-size Verilator build of the top, which
+  `top_full` and `regs_full` need, did not finish on a shared machine in the time available.
+- `.ci/run` has not been timed since the `top` suite was split. `make test` with `TEST_JOBS=4`, on eight
+  cores shared with other jobs (load 30 to 40), ran `top_3` in 23.6 minutes, `top_2` in 28.0 and `top_4`
+  in 30.2, and `top_1` (`StampWrapTest` alone) had not finished after 53 minutes when the run was
+  stopped. `StampWrapTest` is one test, so it sets the floor of `make test` and of `make coverage`.
 - `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
   tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
   every row they read and every overflow entry.
