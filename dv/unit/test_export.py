@@ -85,6 +85,7 @@ class ExportBench:
         self.gap = [None, None]
         self.gap_slots = [set(), set()]
         self.errors = 0
+        self.error_flows = set()
 
     # helpers
 
@@ -179,6 +180,8 @@ class ExportBench:
             raise CheckError(f"record of flow {flow} has no last-hit time")
         self.exported[flow][0] += packets
         self.exported[flow][1] += octets
+        if error:
+            self.error_flows.add(flow)
         self.next_index = (self.next_index + 1) % (1 << SIZE_LOG2)
         if self.next_index == 0:
             self.phase_bit ^= 1
@@ -546,3 +549,32 @@ async def large_counts_carry_between_chunks(dut):
     for flow in flows:
         if tb.exported[flow] != tb.hits[flow]:
             raise CheckError(f"flow {flow}: exported {tb.exported[flow]}, the rows held {tb.hits[flow]}")
+
+
+@cocotb.test()
+async def record_sums_saturate(dut):
+    """Bank rows whose packet sum passes 2^32 - 1 or whose byte sum passes 2^64 - 1. The record holds the
+    largest value of that field and sets its error, and a flow beside them with small counts is exact."""
+    tb = await bench(dut, 20)
+    tb.hit_rate = 0.0
+    mask64 = (1 << 64) - 1
+    rows = [
+        ((MASK32, 0x1, 0x0, 0x0), (0x10, 0x10, 0x0, 0x0)),
+        ((0x8000_0000, 0x8000_0000, 0x8000_0000, 0x8000_0000), (0x1, 0x1, 0x1, 0x1)),
+        ((0x1, 0x1, 0x1, 0x1), (mask64, 0x1, 0x0, 0x0)),
+        ((0x2, 0x0, 0x1, 0x0), (0x80, 0x0, 0x40, 0x0)),
+    ]
+    flows = [5, 90, tb.flows // 2 + 3, tb.flows - 3]
+    expected = {}
+    for flow, (packets, octets) in zip(flows, rows):
+        for index in range(4):
+            lane, bank = divmod(index, 2)
+            tb.banks[lane][bank].rows[flow] = [packets[index], octets[index], 200 + index, False]
+        expected[flow] = ([min(sum(packets), MASK32), min(sum(octets), mask64)],
+                          sum(packets) > MASK32 or sum(octets) > mask64)
+    await tb.run(3 * tb.flows)
+    await tb.drain()
+    for flow, (counts, error) in expected.items():
+        if tb.exported[flow] != counts or (flow in tb.error_flows) != error:
+            raise CheckError(f"flow {flow}: exported {tb.exported[flow]} with error {flow in tb.error_flows}, "
+                             f"expected {counts} with error {error}")
