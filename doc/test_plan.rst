@@ -1191,6 +1191,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - an empty log and zero counts after a reset in traffic
      - reset during events
      - reset values of the specification
+   * - ``err_log``
+     - ``counts_saturate``
+     - the repeat count of an entry and the dropped count stop at 0xFFFF
+     - a full log, one held location in every cycle beside new locations, 65,551 cycles
+     - log model of the test
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their
@@ -1350,6 +1355,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        value without passing it
      - bank rows with packet and byte counts past 16 and 32 bits
      - bank model of the testbench
+   * - ``export``
+     - ``record_sums_saturate``
+     - a record's packet or byte sum past its field stops at the largest value and sets the error
+     - bank rows whose packet sum passes 2^32 − 1 or whose byte sum passes 2^64 − 1, and a small flow
+     - record rules of the interface specification
    * - ``axi_wr_arb``
      - ``bursts_leave_whole_in_address_order``
      - every burst leaving whole, the data following the addresses, every response returning to its
