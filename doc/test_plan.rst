@@ -1489,13 +1489,16 @@ The target fails when the lines or the branches of ``rtl/`` as a whole fall belo
 does not build, fails a test, exits with an error or leaves no coverage data, and when a file of
 ``rtl/ery_pce.f`` has no point in the merged data. It also merges the cover point files of the top-level
 suites and fails on any bin that is neither hit nor listed with a reason in ``EXCLUDED`` of
-``dv/tb/coverage_points.py``, and prints those bins.
+``dv/tb/coverage_points.py``, and prints those bins. Every top-level suite writes its cover points to
+``cover_points.yml`` in its own build folder.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. A row names either the
 assertion blocks under ```ifndef SYNTHESIS``, which are left out whole, or one source line by its text.
 Only logic that no input can reach may be excluded by its text, such as a ``default`` arm that the enums
 cannot take or a configuration check, and a row that a run hits fails the target. A row that matches no
-point fails it as well, so the file keeps up with the RTL.
+point fails it as well, so the file keeps up with the RTL. A file that holds only instances and generate
+blocks, with no statement that Verilator counts, is listed as such and fails the target once it has points.
+Functions that only compute parameters while the design elaborates are excluded by name.
 
 Mutation testing
 ----------------

@@ -97,16 +97,16 @@ def read_exclusions(path, failures):
             failures.add(f"{path}:{number}: an exclusion needs a file, a match, a point and a reason")
             continue
         row = dict(zip(EXCLUSION_COLUMNS, fields), number=number, used=0)
-        if not (row["match"] == "ifndef SYNTHESIS" or row["match"].startswith(("text:", "function:"))):
-            failures.add(f"{path}:{number}: match must be 'ifndef SYNTHESIS', 'text:<source line>' or "
-                         "'function:<name>'")
+        if not (row["match"] in ("ifndef SYNTHESIS", "no points") or row["match"].startswith(("text:", "function:"))):
+            failures.add(f"{path}:{number}: match must be 'ifndef SYNTHESIS', 'no points', 'text:<source line>' "
+                         "or 'function:<name>'")
             continue
         rows.append(row)
     return rows
 
 
 def excluded_by(row, file, line, kind, comment, sources):
-    if not fnmatch.fnmatch(file, row["file"]):
+    if row["match"] == "no points" or not fnmatch.fnmatch(file, row["file"]):
         return False
     point_kind, _, point_comment = row["point"].partition(":")
     if point_kind not in ("*", kind) or (point_comment and point_comment != comment):
@@ -183,6 +183,13 @@ def report_code(points, rtl, exclusions, args, failures):
                              f"{count} times, so a test reaches it")
         excluded[key] = rows[0]["reason"]
     for row in exclusions:
+        if row["match"] == "no points":
+            for file in rtl:
+                if fnmatch.fnmatch(file, row["file"]):
+                    row["used"] += 1
+                    if file in measured:
+                        failures.add(f"{args.exclusions}:{row['number']}: {file} is listed without points but has some")
+    for row in exclusions:
         if not row["used"]:
             failures.add(f"{args.exclusions}:{row['number']}: exclusion matches no point of {row['file']}")
 
@@ -195,7 +202,10 @@ def report_code(points, rtl, exclusions, args, failures):
         branch_hits = [covered for key, covered in branches.items() if key[0] == file]
         excluded_here = sum(1 for key in excluded if key[0] == file)
         if file not in measured:
-            failures.add(f"{file}: no line or branch point in the coverage data")
+            if not any(row["match"] == "no points" and fnmatch.fnmatch(file, row["file"]) for row in exclusions):
+                failures.add(f"{file}: no line or branch point in the coverage data")
+            else:
+                print(f"coverage: {file:34s} no statements, listed in {args.exclusions}")
             continue
         figures = (sum(line_hits), len(line_hits), sum(branch_hits), len(branch_hits))
         totals = [total + figure for total, figure in zip(totals, figures)]
