@@ -1500,8 +1500,9 @@ point fails it as well, so the file keeps up with the RTL. A file that holds onl
 blocks, with no statement that Verilator counts, is listed as such and fails the target once it has points.
 Functions that only compute parameters while the design elaborates are excluded by name.
 
-Verilator 5.052 never counts a ``case`` arm that returns from a function, even when the arm runs, so
-the arms of ``ery_pkg::key_dim`` read zero in every run. They are not excluded and count as unhit lines.
+Verilator 5.052 never counts a ``case`` or ``if`` arm that returns from a function, even when the arm
+runs, so such arms (``ery_pkg::key_dim`` among them) read zero in every run. They are not excluded and
+count as unhit.
 
 Mutation testing
 ----------------

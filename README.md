@@ -141,13 +141,12 @@ layout has been run.
   other 24 suites give 97.1 % of lines and 99.4 % of branches, and 54 of the 57 cover point bins that
   they sample. The three bins left (`ext.scrub.outcome` cancelled and corrected,
   `ext.sweep.hits_in_both_lanes` true) are sampled by `protect` and `stats_top`.
-- Of the 26 unhit lines and branches left, 20 are `case` arms that return from a function
-  (`ery_pkg::key_dim`, the event decode of `ery_regs`), which Verilator 5.052 never counts even when
-  they run. Two are the arms at which the scrubber's 32-bit elapsed and waiting times stop at their
-  largest value, two are `if` arms that return early from a function of `ery_lane` (perhaps the same
-  blind spot, not checked), one is the clean or double-error arm of the read-back syndrome class, and one
-  is a record whose bank returned no counts in the export sum (`rtl/ery_export.sv` line 505). No test
-  was written for these yet.
+- Of the 26 unhit lines and branches left, 23 are `case` and `if` arms that return from a function
+  (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
+  class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
+  example showed. Two are the arms at which the scrubber's 32-bit elapsed and waiting times stop at their
+  largest value, and one is a record whose bank returned no counts in the export sum
+  (`rtl/ery_export.sv` line 505). No test was written for these three yet.
 - `.ci/run` has not been timed since the `top` suite was split. `make test` with `TEST_JOBS=4`, on eight
   cores shared with other jobs (load 30 to 40), ran `top_3` in 23.6 minutes, `top_2` in 28.0 and `top_4`
   in 30.2, and `top_1` (`StampWrapTest` alone) had not finished after 53 minutes when the run was
