@@ -150,7 +150,10 @@ layout has been run.
 - `.ci/run` has not been timed since the `top` suite was split. `make test` with `TEST_JOBS=4`, on eight
   cores shared with other jobs (load 30 to 40), ran `top_3` in 23.6 minutes, `top_2` in 28.0 and `top_4`
   in 30.2, and `top_1` (`StampWrapTest` alone) had not finished after 53 minutes when the run was
-  stopped. `StampWrapTest` is one test, so it sets the floor of `make test` and of `make coverage`.
+  stopped. `StampWrapTest` is one test, so it sets the floor of `make test` and of `make coverage`. The
+  Verilator build of the reduced top for `make coverage` took about an hour under the same load
+  (verilation, then the C++ compile at -O1 on four jobs), and the suites on it ran about as long as on
+  the team's simulator. Neither target has been timed whole, on a quiet machine or on two cores.
 - `SCRUB_PERIOD` is zero after reset, which stops the scrub walk, so rows that no key reads (the spare
   tree, unused overflow entries) are scrubbed only once software sets a period. Lookups still check
   every row they read and every overflow entry.
