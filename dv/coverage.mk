@@ -54,7 +54,7 @@ coverage: filelist
 	  --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN)
 
 $(foreach suite,$(SUITES),$(eval coverage-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop))
-$(if $(filter verilator,$(SIM)),$(foreach suite,$(SUITES),$(eval suite-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop)))
+$(if $(filter verilator,$(SIM)),$(foreach suite,$(ALL_SUITES),$(eval suite-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop)))
 
 $(COVERAGE_RUNS): coverage-%:
 	@mkdir -p $(COVERAGE_DIR)/$*
