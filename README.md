@@ -137,8 +137,9 @@ layout has been run.
   file the run stops at `formal`.
 - `make coverage` has not yet finished a run over every suite. On a shared machine the Verilator build
   of the full-size top, which `top_full` and `regs_full` need, had not finished verilating after an hour,
-  and `stats_top` was still running when the figures were taken. The other 25 suites give 97.1 % of lines and 99.5 % of branches, and 56 of the 57 cover point bins that they sample.
-  The bin left, `ext.sweep.hits_in_both_lanes` true, is sampled by `stats_top`.
+  and `stats_top` was still running when the figures were taken. The other 25 suites give 97.1 % of
+  lines and 99.5 % of branches, and 56 of the 57 cover point bins that they sample. The bin left,
+  `ext.sweep.hits_in_both_lanes` true, is sampled by `stats_top`.
 - Of the 25 unhit lines and branches left, 23 are `case` and `if` arms that return from a function
   (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
