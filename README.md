@@ -116,7 +116,7 @@ Simulation uses the reduced size, and the layout run will too. The `top_full`, `
 | The same with keys offered in bursts | 100 M/s | 160.6 M/s in each lane, no key dropped | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.1 % of lines (680 of 700) and 99.5 % of branches (988 of 993) over the 25 of 28 suites that finished, not yet over every suite (see known issues) | `make coverage-<suite>` for each suite, then `dv/coverage/report.py` as `make coverage` runs it |
+| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.1 % of lines (680 of 700) and 99.5 % of branches (988 of 993) over 26 of the 28 suites (all but `top_full` and `regs_full`), every cover point bin hit, not yet over every suite (see known issues) | `make coverage-<suite>` for each suite, then `dv/coverage/report.py` as `make coverage` runs it |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
@@ -136,10 +136,9 @@ layout has been run.
 - `.ci/run` calls `make formal`, whose target comes with the proofs in `dv/formal/formal.mk`. Without that
   file the run stops at `formal`.
 - `make coverage` has not yet finished a run over every suite. On a shared machine the Verilator build
-  of the full-size top, which `top_full` and `regs_full` need, had not finished verilating after an hour,
-  and `stats_top` was still running when the figures were taken. The other 25 suites give 97.1 % of
-  lines and 99.5 % of branches, and 56 of the 57 cover point bins that they sample. The bin left,
-  `ext.sweep.hits_in_both_lanes` true, is sampled by `stats_top`.
+  of the full-size top, which `top_full` and `regs_full` need, had not finished verilating after an hour.
+  The other 26 suites, run with the target's own rules and checked by its script, pass every check: 97.1 %
+  of lines, 99.5 % of branches and all 57 cover point bins hit or excluded with a reason.
 - Of the 25 unhit lines and branches left, 23 are `case` and `if` arms that return from a function
   (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
