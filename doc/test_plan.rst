@@ -39,10 +39,14 @@ Suites
 ------
 
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
-given).
+given). The tests of ``dv/tests/test_top.py`` run as the four suites ``top_1`` to ``top_4``, side by side.
+Each of the first three names its test classes in ``dv/sim.mk`` and the last takes every other test of
+the module, so a new test joins ``top_4``. The suite ``top`` runs the whole module in one process, for
+single runs and the mutant rows that name its tests.
 
 The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``<suite>_RANDOM_INIT`` to
-``ery_pce_top`` for every suite whose top level is ``ery_pce_top`` in the table below, and the simulator
+``ery_pce_top`` for every suite whose top level is ``ery_pce_top`` in the table below (the four
+parts of ``top`` take it over from ``top``), and the simulator
 gives every register of the top a random value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by
 reset shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first
 clock edge, so the asynchronous reset acts on that random state. The unit suites do not set a random
@@ -55,7 +59,7 @@ initial state.
      - Top level
      - Size
      - Tests
-   * - ``top``
+   * - ``top_1`` to ``top_4``, ``top``
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_top.py``
@@ -1357,6 +1361,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - an empty log and zero counts after a reset in traffic
      - reset during events
      - reset values of the specification
+   * - ``err_log``
+     - ``counts_saturate``
+     - the repeat count of an entry and the dropped count stop at 0xFFFF
+     - a full log, one held location in every cycle beside new locations, 65,551 cycles
+     - log model of the test
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their
@@ -1523,6 +1532,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        accounted for
      - half the record responses an error, ten flushes of hot flows
      - bank model of the testbench
+   * - ``export``
+     - ``record_sums_saturate``
+     - a record's packet or byte sum past its field stops at the largest value and sets the error
+     - bank rows whose packet sum passes 2^32 − 1 or whose byte sum passes 2^64 − 1, and a small flow
+     - record rules of the interface specification
    * - ``axi_wr_arb``
      - ``bursts_leave_whole_in_address_order``
      - every burst leaving whole, the data following the addresses, every response returning to its
@@ -1755,6 +1769,39 @@ file lists them with their reasons:
    * - ``top.ecc.found``
      - root, node, leaf and overflow × statistics (both classes)
      - the statistics unit logs counter rows only
+
+Code coverage
+-------------
+
+``make coverage`` measures line and branch coverage of the RTL in ``rtl/`` with Verilator. Every suite
+of ``dv/sim.mk`` runs on a Verilator build with line coverage on, which also counts branches. Verilator
+marks each point with its type, ``line`` for a block of statements and ``branch`` for each arm of an
+``if`` or a conditional operator, and ``dv/coverage/report.py`` keeps the two apart. A source line counts
+as covered when every line point on it was hit. The testbench wrappers in ``dv/unit`` and the memory
+models in ``dv/sim_models`` are left out of the build's coverage. One build serves every suite of the
+same toplevel, size and start state, so the top-level suites share one build per size. The data of all
+runs is merged with ``verilator_coverage``. The script prints the line and branch figures of each RTL
+file beside the total, lists every unhit line and branch in ``build/coverage/holes.txt`` and writes the
+annotated sources to ``build/coverage/annotated``.
+
+The target fails when the lines or the branches of ``rtl/`` as a whole fall below 90 %, when a suite
+does not build, fails a test, exits with an error or leaves no coverage data, and when a file of
+``rtl/ery_pce.f`` has no point in the merged data. It also merges the cover point files of the top-level
+suites and fails on any bin that is neither hit nor listed with a reason in ``EXCLUDED`` of
+``dv/tb/coverage_points.py``, and prints those bins. Every top-level suite writes its cover points to
+``cover_points.yml`` in its own build folder.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. A row names either the
+assertion blocks under ```ifndef SYNTHESIS``, which are left out whole, or one source line by its text.
+Only logic that no input can reach may be excluded by its text, such as a ``default`` arm that the enums
+cannot take or a configuration check, and a row that a run hits fails the target. A row that matches no
+point fails it as well, so the file keeps up with the RTL. A file that holds only instances and generate
+blocks, with no statement that Verilator counts, is listed as such and fails the target once it has points.
+Functions that only compute parameters while the design elaborates are excluded by name.
+
+Verilator 5.052 never counts a ``case`` or ``if`` arm that returns from a function, even when the arm
+runs, so such arms (``ery_pkg::key_dim`` among them) read zero in every run. They are not excluded and
+count as unhit.
 
 Mutation testing
 ----------------

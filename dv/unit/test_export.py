@@ -92,6 +92,7 @@ class ExportBench:
         self.error_due = None
         self.error_responses = 0
         self.error_flows = []
+        self.flagged_flows = set()
 
     # helpers
 
@@ -203,6 +204,8 @@ class ExportBench:
             raise CheckError(f"record of flow {flow} has no last-hit time")
         self.exported[flow][0] += packets
         self.exported[flow][1] += octets
+        if error:
+            self.flagged_flows.add(flow)
         self.next_index = (self.next_index + 1) % (1 << SIZE_LOG2)
         if self.next_index == 0:
             self.phase_bit ^= 1
@@ -602,3 +605,32 @@ async def write_errors_name_their_flows(dut):
         raise CheckError(f"EXP_TAIL is {read(dut.exp_tail)} after {tb.records} records")
     if tb.error_responses < 10 or len(tb.error_flows) != tb.error_responses:
         raise CheckError(f"{len(tb.error_flows)} write_error pulses for {tb.error_responses} error responses")
+
+
+@cocotb.test()
+async def record_sums_saturate(dut):
+    """Bank rows whose packet sum passes 2^32 - 1 or whose byte sum passes 2^64 - 1. The record holds the
+    largest value of that field and sets its error, and a flow beside them with small counts is exact."""
+    tb = await bench(dut, 20)
+    tb.hit_rate = 0.0
+    mask64 = (1 << 64) - 1
+    rows = [
+        ((MASK32, 0x1, 0x0, 0x0), (0x10, 0x10, 0x0, 0x0)),
+        ((0x8000_0000, 0x8000_0000, 0x8000_0000, 0x8000_0000), (0x1, 0x1, 0x1, 0x1)),
+        ((0x1, 0x1, 0x1, 0x1), (mask64, 0x1, 0x0, 0x0)),
+        ((0x2, 0x0, 0x1, 0x0), (0x80, 0x0, 0x40, 0x0)),
+    ]
+    flows = [5, 90, tb.flows // 2 + 3, tb.flows - 3]
+    expected = {}
+    for flow, (packets, octets) in zip(flows, rows):
+        for index in range(4):
+            lane, bank = divmod(index, 2)
+            tb.banks[lane][bank].rows[flow] = [packets[index], octets[index], 200 + index, False]
+        expected[flow] = ([min(sum(packets), MASK32), min(sum(octets), mask64)],
+                          sum(packets) > MASK32 or sum(octets) > mask64)
+    await tb.run(3 * tb.flows)
+    await tb.drain()
+    for flow, (counts, error) in expected.items():
+        if tb.exported[flow] != counts or (flow in tb.flagged_flows) != error:
+            raise CheckError(f"flow {flow}: exported {tb.exported[flow]} with error {flow in tb.flagged_flows}, "
+                             f"expected {counts} with error {error}")

@@ -67,7 +67,7 @@ register header `include/ery_pce_regs.h`.
 ## Build and test
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
@@ -76,7 +76,20 @@ This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the 
 of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity,
 lane order, the result credits at admission and merger, the flow counter invariant and the write
 arbiter's order with SymbiYosys at the formal size (`SIZE=2`), as listed in `doc/test_plan.rst`.
-`SIM=verilator` runs the same suites on Verilator. `make model` runs the three Murphi protocol models
+`SIM=verilator` runs the same suites on Verilator.
+
+`coverage` runs every suite of `dv/sim.mk` again on Verilator with line and branch coverage of `rtl/`,
+merges the data of all runs and fails below 90 % of the lines or of the branches. It prints the figures
+of each RTL file beside the total and lists the unhit lines and branches in `build/coverage/holes.txt`.
+It also merges the cover points of the top-level suites and fails on any bin that is neither hit nor
+excluded with a reason. The exclusions and their reasons are in `dv/coverage/exclusions.tsv`, and
+`doc/test_plan.rst` gives the rules. Verilator builds each toplevel once per size, and every suite of that
+build shares it, in `coverage` as in `make test SIM=verilator`. The tests of `dv/tests/test_top.py` run
+as four suites side by side (`top_1` to `top_4`, each a list of test classes in `dv/sim.mk`), and
+`make test TESTS=top` still runs them in one process. `TEST_JOBS` sets the number of suites that run at
+once (all cores unless given).
+
+ `make model` runs the three Murphi protocol models
 outside CI, and `make synth` synthesizes the full-size top. `make pnr` synthesizes and lays out the
 reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
 `pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack.
@@ -109,14 +122,15 @@ full size.
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical | `make test` (`top_full`, `FullSizeLatencyTest`) |
-| Latency, reduced size, every key | identical | 24 cycles, identical | `make test` (`top`) |
-| Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | `make test` (`top`, `SaturatedUpdatesTest`) |
+| Latency, reduced size, every key | identical | 24 cycles, identical | `make test` (`top_1` to `top_4`) |
+| Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | `make test` (`top_3`, `SaturatedUpdatesTest`) |
 | Keys per cycle, keys, updates and maintenance saturated | at least 7 in 8 per lane | 0.871 to 0.874 per window, within 7W/8 − B − 1 (see known issues) | `make test` (`protect`, `MaintenanceProgressTest`) |
-| Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top`, `WriteRateTest`) |
-| The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top`, `BurstyWriteRateTest`) |
+| Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top_4`, `WriteRateTest`) |
+| The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 5 proofs and 5 cover runs PASS in 90 s with 2 jobs; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed once in 6.5 minutes | `make formal` |
+| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.1 % of lines (680 of 700) and 99.5 % of branches (988 of 993) over 26 of the 28 suites (all but `top_full` and `regs_full`), every cover point bin hit, not yet over every suite (see known issues) | `make coverage-<suite>` for each suite, then `dv/coverage/report.py` as `make coverage` runs it |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
@@ -147,11 +161,27 @@ syndrome check of every overflow entry on the lookup path accounts for about 270
 - `Table1Test` has not been run on the synthesized netlist (`make gls`, `gls-table1`). The netlist
   simulates at about 3.4 ns of simulated time per second and needs 7 to 9 GB, so the test would take
   hours. The reset check (`gls-reset`) passes on the netlist.
-- The coverage target does not exist yet. The formal target does not prove that a key's result matches
+- The formal target does not prove that a key's result matches
   the tables from before or after a whole batch, the completion writer's ring order or a bound on
   fence completion; simulation checks them.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
+- `make coverage` has not yet finished a run over every suite. On a shared machine the Verilator build
+  of the full-size top, which `top_full` and `regs_full` need, had not finished verilating after an hour.
+  The other 26 suites, run with the target's own rules and checked by its script, pass every check: 97.1 %
+  of lines, 99.5 % of branches and all 57 cover point bins hit or excluded with a reason.
+- Of the 25 unhit lines and branches left, 23 are `case` and `if` arms that return from a function
+  (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
+  class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
+  example showed. The other two are the arms at which the scrubber's 32-bit elapsed and waiting times
+  stop at their largest value, which no test reaches in simulation time.
+- `.ci/run` has not been timed since the `top` suite was split. `make test` with `TEST_JOBS=4`, on eight
+  cores shared with other jobs (load 30 to 40), ran `top_3` in 23.6 minutes, `top_2` in 28.0 and `top_4`
+  in 30.2, and `top_1` (`StampWrapTest` alone) had not finished after 53 minutes when the run was
+  stopped. `StampWrapTest` is one test, so it sets the floor of `make test` and of `make coverage`. The
+  Verilator build of the reduced top for `make coverage` took about an hour under the same load
+  (verilation, then the C++ compile at -O1 on four jobs), and the suites on it ran about as long as on
+  the team's simulator. Neither target has been timed whole, on a quiet machine or on two cores.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived with
   its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first two
