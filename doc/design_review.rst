@@ -351,3 +351,56 @@ specification.
      - low
      - A third Murphi model covers them (``dv/murphi/ovf_protocol.m``).
      - ``make model``, which runs outside CI
+
+Fifth review
+------------
+
+Write-response errors on the host rings, the nonzero scrub period after reset, and the statements of the
+timestamp phase, of ``LANE_TOKENS`` and of the key room of a bursty source were reviewed in the same
+way. Every row changed the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 36
+     - A host that tells a failed ring entry by its old phase bit is fooled when one index fails on two
+       passes in a row (the entry shows the phase of two passes back, which is the current one), and when
+       it reads an entry whose write is still in flight and then sees the tail move past it.
+     - medium
+     - The host reads the tail first and then only the entries below it, and writes the consumed pass's
+       phase into a failed entry before it moves its head on.
+     - planned: the testbench host knows which writes failed and does not follow these rules
+       (``CompletionWriteErrorTest`` fails one index on two passes)
+   * - 37
+     - After a reset in mid-run, the block restarts both rings at index 0 with phase 1, and a host that
+       polls the phase takes the entries of the previous run for new ones.
+     - medium
+     - The host writes phase 0 into every entry of both rings, or gives the block fresh zeroed rings,
+       after each reset and before it sets ``CTRL.enable``.
+     - ``SweepResetTest``, ``MidTrafficResetTest``
+   * - 38
+     - Two export records fail before the host clears IRQ_STATUS bit 5. ``EXP_WR_ERRORS`` reads 2 and
+       ``EXP_WR_ERR_FLOW`` names only the first flow, so the second flow's counts are lost without a name.
+     - low
+     - The specification states the loss and that it is the one case in which counted hits never reach
+       the host, visible as a nonzero ``EXP_WR_ERRORS``.
+     - ``ExportWriteErrorTest``, ``MixedWriteErrorTest``
+   * - 39
+     - With ``SCRUB_PERIOD`` 1 and every leaf slot of a row written with a double error, each scrub logs
+       72 events at one a cycle, and a pass takes longer than R · (``SCRUB_PERIOD`` + 2·LAT + 8).
+     - low
+     - The bound is stated for scrub reads that find no more than LAT failing rows, and the extra wait
+       of one cycle a row is stated.
+     - ``ScrubWalkFromResetTest`` (within the bound); the case beyond it is not tested
+   * - 40
+     - A ``TS_PRESCALE`` write accepted in the cycle in which the count reaches the old value still gives
+       that increment, which the examples after the rule contradicted.
+     - low
+     - The examples now make that exception and name the cycle from which the new value is compared.
+     - ``PrescalePhaseTest``
