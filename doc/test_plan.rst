@@ -1261,6 +1261,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - scrub reads at least SCRUB_PERIOD cycles apart and none after it is cleared
      - SCRUB_PERIOD 57, then 0
      - pacing rule of the specification
+   * - ``scrub``
+     - ``hint_overtakes_waiting_walk_read``
+     - a hint taken while a walk read waits for its slot is scrubbed ahead of it, the row written back
+       within 4·M·(N + 1) + 2·B + 2·LAT + 8 cycles of the first error result
+     - keys in every slot, only urgent requests granted, SCRUB_PERIOD 1,024, a single error planted in
+       the root of tree 0 five cycles after the walk read starts to wait
+     - hint rule of the specification, table model of the test
    * - ``overflow``
      - ``keys_against_random_entries``
      - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and

@@ -71,6 +71,7 @@ module ery_scrub #(
   logic               [        ROW_W-1:0] hint_row_q;
   logic                                   hint_read_q;
   logic                                   hint_take;
+  logic                                   hint_switch;
   logic               [        ROW_W-1:0] read_row;
 
   ery_pkg::token_t                        admit_token;
@@ -187,6 +188,9 @@ module ery_scrub #(
       hint_row_q <= hint_row;
     end
   end
+
+  // a hint takes over a walk read that still waits for its slot, which has sent nothing yet
+  assign hint_switch = (state_q == SCRUB_READ_REQ) && !read_sent && !hint_read_q && hint_pending_q;
 
   // requests towards admission
   assign read_row = hint_read_q ? hint_row_q : next_row_q;
@@ -316,6 +320,8 @@ module ery_scrub #(
             if (!hint_read_q) begin
               next_row_q <= (next_row_q == ROW_LAST) ? '0 : next_row_q + 1'b1;
             end
+          end else if (hint_switch) begin
+            hint_read_q <= 1'b1;
           end else if (!hint_read_q && scrub_period == '0) begin
             state_q <= SCRUB_IDLE;
           end
@@ -515,7 +521,7 @@ module ery_scrub #(
 
   request_stable_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ
+      scrub_valid && !scrub_ready && state_q == SCRUB_READ_REQ && !hint_switch
           |=> (scrub_period == '0 && !hint_read_q) || (scrub_valid && $stable(
       scrub_slot
   )));

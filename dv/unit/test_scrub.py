@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from dv.model.elog import LEVEL_LEAF, LEVEL_OVERFLOW, SOURCE_SCRUB, Location
-from dv.model.formats import KEY_WIDTH
+from dv.model.formats import FIELD_WIDTHS, KEY_WIDTH
 from dv.model.secded import NODE_CODE, OVF_CODE, RULE_CODE, EccState
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, read, reset, start_clock
@@ -48,6 +48,8 @@ class ScrubLaneBench:
         self.ovf_corrected = 0
         self.ovf_cancelled = 0
         self.ovf_first = 0
+        self.keys = False
+        self.write_cycles = []
 
     def places(self, row):
         """Every row at index `row`, in the order the scrub read meets them."""
@@ -196,6 +198,7 @@ class ScrubLaneBench:
                 raise CheckError(f"cycle {self.cycle}: scrub write of {place}: {wrong}")
             self.table[place] = clean
             self.writes += 1
+            self.write_cycles.append((self.cycle, place))
             self.fix = None
             self.read = None
         self.step_overflow_fix(kind, place)
@@ -213,6 +216,9 @@ class ScrubLaneBench:
                 word, place, codeword = self.queue.pop(0)
                 dut.slot_i.value = word
                 self.apply(word, place, codeword)
+            elif self.keys:
+                dut.slot_i.value = layouts.key_slot(tuple(self.rng.getrandbits(width) for width in FIELD_WIDTHS))
+                self.step_overflow_fix(layouts.SLOT_KEY, None)
             else:
                 dut.slot_i.value = layouts.slot(layouts.SLOT_BUBBLE)
                 self.step_overflow_fix(layouts.SLOT_BUBBLE, None)
@@ -224,10 +230,11 @@ class ScrubLaneBench:
             if self.rng.random() < token_rate:
                 aimed = self.read is not None and self.rng.random() < aim
                 self.queue.append(self.random_token(self.read if aimed else None))
-            # the bench leaves the next slot to a waiting token, as admission gives free slots to tokens first
-            dut.scrub_ready.value = int(not self.queue)
+            # the bench leaves the next slot to a waiting token, as admission gives free slots to tokens first,
+            # and with a key in every slot only an urgent request gets one
+            dut.scrub_ready.value = int(not self.queue and (not self.keys or bool(read(dut.scrub_urgent))))
             await ReadOnly()
-            if read(dut.scrub_valid) and not self.queue:
+            if read(dut.scrub_valid) and read(dut.scrub_ready):
                 self.next_slot = read(dut.scrub_slot)
             if read(dut.scrub_event_valid):
                 self.events.add(Location.unpack(read(dut.scrub_event_loc)))
@@ -311,3 +318,45 @@ async def period_paces_reads(dut):
     await bench.run(3 * period, 0.0)
     if len(bench.read_cycles) > sent:
         raise CheckError("a scrub read was sent after SCRUB_PERIOD was cleared")
+
+
+@cocotb.test()
+async def hint_overtakes_waiting_walk_read(dut):
+    """With a key in every slot, a walk read that waits for an opportunity does not hold back the hint of a
+    correctable row that a key met after the read began to wait: the row is corrected within the
+    specification's bound from the key's error result, long before the walk read is overdue."""
+    bench = ScrubLaneBench(dut, 44)
+    await bench.start()
+    period = 1024
+    share, maint_share = 8, 8
+    bound = (4 * maint_share * (share + 1) + 2 * bench.cfg.max_batch + 2 * bench.cfg.latency + 8)
+    if bound >= period:
+        raise CheckError(f"the bound of {bound} cycles does not separate a hint from an overdue walk read")
+    dut.scrub_period.value = 1
+    await bench.run(200, 0.0)
+    walked = bench.reads
+    bench.keys = True
+    dut.scrub_period.value = period
+    waiting = None
+    for _ in range(period + 200):
+        await bench.run(1, 0.0)
+        if read(dut.scrub_valid) and not read(dut.scrub_urgent):
+            waiting = bench.cycle
+            break
+    if waiting is None or walked < 2:
+        raise CheckError(f"no walk read waiting for a slot after {walked} walk reads")
+    await bench.run(4, 0.0)
+    root = (0, 0, 0, 0)
+    bench.queue.append(bench.token(root, 0, (5,)))
+    planted = bench.cycle
+    # the first key behind the token meets the row and its result leaves the lane LAT cycles later
+    error_result = planted + 1 + bench.cfg.latency
+    await bench.run(bound + bench.cfg.latency + 100, 0.0)
+    fixed = [cycle for cycle, place in bench.write_cycles if place == root]
+    dut._log.info("walk read waiting from cycle %d, row planted at %d, its scrub writes at %s, bound %d",
+                  waiting, planted, fixed, bound)
+    if not fixed or fixed[0] > error_result + bound:
+        raise CheckError(f"root row of tree 0 written back at {fixed[:1]}, later than cycle "
+                         f"{error_result + bound} ({bound} cycles after the first error result)")
+    bench.keys = False
+    await bench.finish()
