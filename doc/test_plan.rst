@@ -1244,6 +1244,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        bank
      - keys, tokens, overdue scrubs and gap requests in every cycle at N = 7 and M = 2, over 7,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``opportunities_beside_batches``
+     - gaps granted only on their bank's phase and within 4·M·(N + 1) + B + 8 cycles, both banks and
+       the scrub served, at least (N − 1)W/N − B − 1 keys
+     - batches of the largest length, keys, overdue scrubs and gap requests in every cycle at N = 2 and
+       M = 2, over 4,000 cycles
+     - slot scheduling rules of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten

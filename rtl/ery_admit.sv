@@ -92,6 +92,10 @@ module ery_admit #(
   logic                                     maint_start;
   logic                                     maint_hold_q;
   logic                                     in_maint_q;
+  logic                                     maint_hold_scrub_q;
+  logic                                     maint_hold_parity_q;
+  logic                                     in_maint_scrub_q;
+  logic                                     in_maint_parity_q;
   logic                                     free_gap;
   logic                                     free_scrub;
   logic                                     maint_scrub_slot;
@@ -203,7 +207,7 @@ module ery_admit #(
   assign opportunity = tick && (maint_ticks_q >= maint_every - 1'b1);
   assign scrub_eligible = scrub_valid && scrub_urgent;
   assign gap_eligible = gap_req && (gap_bank == opportunity_parity_q);
-  assign maint_take = opportunity && (scrub_eligible || gap_eligible);
+  assign maint_take = opportunity && (!maint_owed_q || maint_start) && (scrub_eligible || gap_eligible);
   assign maint_take_scrub = scrub_eligible && (!gap_eligible || maint_turn_q);
   assign token_tick = tick && !maint_take;
 
@@ -240,13 +244,22 @@ module ery_admit #(
   // later, three phase toggles from now
   assign maint_start = maint_owed_q && (!phase_q == maint_parity_q) && !run_continue;
 
+  // the started slot keeps its own owner, because the next opportunity may already reserve again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       maint_hold_q <= 1'b0;
-      in_maint_q   <= 1'b0;
+      in_maint_q <= 1'b0;
+      maint_hold_scrub_q <= 1'b0;
+      maint_hold_parity_q <= 1'b0;
+      in_maint_scrub_q <= 1'b0;
+      in_maint_parity_q <= 1'b0;
     end else begin
       maint_hold_q <= maint_start;
-      in_maint_q   <= maint_hold_q;
+      in_maint_q <= maint_hold_q;
+      maint_hold_scrub_q <= maint_scrub_q;
+      maint_hold_parity_q <= maint_parity_q;
+      in_maint_scrub_q <= maint_hold_scrub_q;
+      in_maint_parity_q <= maint_hold_parity_q;
     end
   end
 
@@ -349,8 +362,8 @@ module ery_admit #(
   // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub
   assign free_gap = in_free_q && !idle_pop && gap_req && (gap_bank == !phase_q);
   assign free_scrub = in_free_q && !idle_pop && !free_gap && scrub_valid;
-  assign maint_scrub_slot = (in_maint_q && maint_scrub_q && scrub_valid) || free_scrub;
-  assign gap_slot = (in_maint_q && !maint_scrub_q && (gap_bank == maint_parity_q)) || free_gap;
+  assign maint_scrub_slot = (in_maint_q && in_maint_scrub_q && scrub_valid) || free_scrub;
+  assign gap_slot = (in_maint_q && !in_maint_scrub_q && (gap_bank == in_maint_parity_q)) || free_gap;
   assign scrub_ready = maint_scrub_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -419,8 +432,11 @@ module ery_admit #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       in_maint_q
   ) |-> phase_o == $past(
-      maint_parity_q, 3
+      in_maint_parity_q
   ));
+
+  reservation_kept_until_started :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_owed_q && !maint_start |-> !maint_take);
 
   gap_on_its_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,6 +7,7 @@ module ery_admit_tb #(
     output logic                        key_ready,
     input  logic                        tok_valid,
     input  logic [                 7:0] tok_tag,
+    input  logic [                 6:0] tok_batch_len,
     output logic                        tok_pop,
     input  logic [                 7:0] token_share,
     input  logic [                 7:0] maint_share,
@@ -42,7 +43,7 @@ module ery_admit_tb #(
     token = '0;
     token.op = ery_pkg::TOK_NODE_WR;
     token.row = ery_pkg::ROW_W'(tok_tag);
-    token.batch_len = 7'd1;
+    token.batch_len = tok_batch_len;
     token.last = 1'b1;
     scrub_read = '0;
     scrub_read.row = scrub_row;

@@ -17,6 +17,8 @@ class AdmitBench:
         self.maint_share = maint_share
         self.key_rate = 1.0
         self.tokens = True
+        self.batch_len = 1
+        self.batch_popped = 0
         self.scrub = False
         self.scrub_urgent = False
         self.gaps = False
@@ -40,6 +42,7 @@ class AdmitBench:
         dut.key_valid.value = 0
         dut.tok_valid.value = 0
         dut.tok_tag.value = 0
+        dut.tok_batch_len.value = 1
         dut.token_share.value = self.token_share
         dut.maint_share.value = self.maint_share
         dut.tables_init_done.value = 1
@@ -68,6 +71,8 @@ class AdmitBench:
             dut.key_valid.value = int(self.rng.random() < self.key_rate)
             dut.tok_valid.value = int(self.tokens)
             dut.tok_tag.value = self.cycle & 0xFF
+            # only the head token of a batch carries its length
+            dut.tok_batch_len.value = 1 if self.batch_popped else self.batch_len
             dut.scrub_valid.value = int(self.scrub)
             dut.scrub_urgent.value = int(self.scrub_urgent)
             dut.scrub_write.value = self.scrub_write
@@ -78,6 +83,8 @@ class AdmitBench:
             accepted = read(dut.key_valid) and read(dut.key_ready)
             taken = read(dut.scrub_valid) and read(dut.scrub_ready)
             popped = read(dut.tok_pop)
+            if popped:
+                self.batch_popped = (self.batch_popped + 1) % self.batch_len
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.cycle += 1
@@ -167,6 +174,7 @@ async def waits_for_every_table(dut):
     dut.tables_init_done.value = 0
     dut.key_valid.value = 1
     dut.tok_valid.value = 0
+    dut.tok_batch_len.value = 1
     dut.token_share.value = 8
     dut.maint_share.value = 8
     dut.scrub_valid.value = 1
@@ -222,3 +230,30 @@ async def odd_token_share(dut):
         raise CheckError(f"N=7: {got['keys']} keys in {window} cycles")
     if min(got.get("gaps0", 0), got.get("gaps1", 0)) < 50:
         raise CheckError(f"N=7: gaps of one bank starve: {got}")
+
+
+@cocotb.test()
+async def opportunities_beside_batches(dut):
+    """With batches of the largest length, keys in every cycle, an overdue scrub and gap requests, an
+    opportunity taken while a batch holds the reserved slot back keeps its slot: every gap request is
+    granted within 4·M ticks plus one batch, and keys keep their share."""
+    token_share, maint_share = 2, 2
+    bench = AdmitBench(dut, token_share=token_share, maint_share=maint_share)
+    bench.batch_len = bench.cfg.max_batch
+    bench.scrub = bench.scrub_urgent = bench.gaps = True
+    await bench.start()
+    await bench.run(200)
+    bench.gap_wait_max = 0
+    window = 4000
+    got = await bench.measure(window)
+    # a tick is at most N + 1 cycles apart, the slot of a taken opportunity waits behind at most one
+    # batch, and lands a few cycles after its opportunity
+    bound = 4 * maint_share * (token_share + 1) + bench.cfg.max_batch + 8
+    dut._log.info("N=%d M=%d batches of %d: %s, longest gap wait %d cycles, bound %d", token_share, maint_share,
+                  bench.batch_len, got, bench.gap_wait_max, bound)
+    if min(got.get("gaps0", 0), got.get("gaps1", 0), got.get("scrub_slots", 0)) < 50:
+        raise CheckError(f"one maintenance kind starves beside batches: {got}")
+    if bench.gap_wait_max > bound:
+        raise CheckError(f"a gap request waited {bench.gap_wait_max} cycles beside batches, bound {bound}")
+    if got["keys"] + 1 + bench.cfg.max_batch < (token_share - 1) * window / token_share:
+        raise CheckError(f"{got['keys']} keys in {window} cycles beside batches at N={token_share}")
