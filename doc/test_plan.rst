@@ -1251,6 +1251,12 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - batches of the largest length, keys, overdue scrubs and gap requests in every cycle at N = 2 and
        M = 2, over 4,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``unused_reservation_goes_to_token``
+     - no empty slot while keys and single tokens wait, also when a reserved slot's scrub request has gone
+     - keys and single tokens in every cycle, overdue scrub requests present in half the cycles at random,
+       M = 2, over 6,000 cycles
+     - slot scheduling rules of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten

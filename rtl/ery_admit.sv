@@ -96,6 +96,9 @@ module ery_admit #(
   logic                                     maint_hold_parity_q;
   logic                                     in_maint_scrub_q;
   logic                                     in_maint_parity_q;
+  logic                                     maint_scrub_use;
+  logic                                     maint_gap_use;
+  logic                                     slot_free;
   logic                                     free_gap;
   logic                                     free_scrub;
   logic                                     maint_scrub_slot;
@@ -269,7 +272,7 @@ module ery_admit #(
   // whole length.
   assign batch_head = tok_head.batch_len > BATCH_LEN_W'(1);
   assign head_len = batch_head ? tok_head.batch_len : BATCH_LEN_W'(1);
-  assign idle_pop = in_free_q && tok_valid && !batch_head && !hold_q;
+  assign idle_pop = slot_free && tok_valid && !batch_head && !hold_q;
   assign tok_pop = hold_q || idle_pop;
 
   assign run_continue = (run_left_q != '0);
@@ -294,7 +297,7 @@ module ery_admit #(
   end
 
   // token credit
-  assign earn_idle = in_free_q && !idle_pop && !free_gap && !free_scrub;
+  assign earn_idle = slot_free && !idle_pop && !free_gap && !free_scrub;
   assign spend = run_start ? TOKEN_SUM_W'(head_len) : '0;
   assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(token_tick)
       + TOKEN_SUM_W'(earn_idle) - spend;
@@ -359,11 +362,15 @@ module ery_admit #(
   end
 
   // maintenance slots
-  // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub
-  assign free_gap = in_free_q && !idle_pop && gap_req && (gap_bank == !phase_q);
-  assign free_scrub = in_free_q && !idle_pop && !free_gap && scrub_valid;
-  assign maint_scrub_slot = (in_maint_q && in_maint_scrub_q && scrub_valid) || free_scrub;
-  assign gap_slot = (in_maint_q && !in_maint_scrub_q && (gap_bank == in_maint_parity_q)) || free_gap;
+  // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub.
+  // a reserved slot whose request has gone (served in a free slot, or a cancelled scrub write) is free.
+  assign maint_scrub_use = in_maint_q && in_maint_scrub_q && scrub_valid;
+  assign maint_gap_use = in_maint_q && !in_maint_scrub_q && gap_req && (gap_bank == in_maint_parity_q);
+  assign slot_free = in_free_q || (in_maint_q && !maint_scrub_use && !maint_gap_use);
+  assign free_gap = slot_free && !idle_pop && gap_req && (gap_bank == !phase_q);
+  assign free_scrub = slot_free && !idle_pop && !free_gap && scrub_valid;
+  assign maint_scrub_slot = maint_scrub_use || free_scrub;
+  assign gap_slot = maint_gap_use || free_gap;
   assign scrub_ready = maint_scrub_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin

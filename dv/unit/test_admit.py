@@ -106,6 +106,8 @@ class AdmitBench:
             self.scrub_write ^= 1
         elif kind in (layouts.SLOT_SCRUB_RD, layouts.SLOT_SCRUB_WR):
             raise CheckError(f"cycle {self.cycle}: scrub slot kind {kind} that was never handed over")
+        self.count("bubbles", kind == layouts.SLOT_BUBBLE)
+        self.count("key_slots", kind == layouts.SLOT_KEY)
         if read(dut.gap_grant):
             if not self.gaps:
                 raise CheckError(f"cycle {self.cycle}: gap granted with no request")
@@ -160,7 +162,8 @@ async def free_slots_serve_maintenance(dut):
     await bench.start()
     got = await bench.measure(4000)
     dut._log.info("%s", got)
-    offered_free = 4000 - got["keys"]
+    # keys are counted where they leave admission, in the same cycles as the maintenance slots
+    offered_free = 4000 - got["key_slots"]
     if got.get("scrub_slots", 0) < 100 or got.get("gaps0", 0) < 100 or got.get("gaps1", 0) < 100:
         raise CheckError(f"free slots were not used for maintenance: {got}")
     if got.get("scrub_slots", 0) + got.get("gaps0", 0) + got.get("gaps1", 0) > offered_free:
@@ -257,3 +260,24 @@ async def opportunities_beside_batches(dut):
         raise CheckError(f"a gap request waited {bench.gap_wait_max} cycles beside batches, bound {bound}")
     if got["keys"] + 1 + bench.cfg.max_batch < (token_share - 1) * window / token_share:
         raise CheckError(f"{got['keys']} keys in {window} cycles beside batches at N={token_share}")
+
+
+@cocotb.test()
+async def unused_reservation_goes_to_token(dut):
+    """A reserved maintenance slot whose scrub request has gone by the time the slot comes (served by a
+    free slot or cancelled) goes to a waiting single token, so with keys and single tokens always waiting
+    and no gap request, no slot leaves admission empty."""
+    bench = AdmitBench(dut, token_share=8, maint_share=2)
+    bench.scrub_urgent = True
+    await bench.start()
+    await bench.run(100)
+    before = dict(bench.counts)
+    for _ in range(6000):
+        bench.scrub = bench.rng.random() < 0.5
+        await bench.run(1)
+    got = {name: value - before.get(name, 0) for name, value in bench.counts.items()}
+    dut._log.info("scrub requests withdrawn at random: %s", got)
+    if got.get("scrub_slots", 0) < 20:
+        raise CheckError(f"too few scrub slots to show anything: {got}")
+    if got.get("bubbles", 0):
+        raise CheckError(f"{got['bubbles']} slots left admission empty while keys and single tokens waited")
