@@ -1217,6 +1217,18 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - an empty log and zero counts after a reset in traffic
      - reset during events
      - reset values of the specification
+   * - ``err_log``
+     - ``pop_of_entry_not_yet_shown``
+     - a pop accepted two cycles after an event arrived at an empty log removes its entry, and a repeat
+       that arrives later opens a new entry with count zero
+     - one event, one pop, one repeat
+     - arrival-cycle rules of the specification
+   * - ``err_log``
+     - ``pop_one_cycle_after_arrival``, ``pop_in_arrival_cycle``
+     - the same for a pop accepted one cycle after or in the event's arrival cycle, marked as expected
+       failures (see the README's known issues)
+     - one event and one pop
+     - arrival-cycle rules of the specification
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their

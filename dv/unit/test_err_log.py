@@ -260,3 +260,80 @@ async def reset_clears_everything(dut):
     for _ in range(100):
         await bench.step(pick(rng, pool, 0.2), corrected=1)
     await bench.drain()
+
+
+@cocotb.test()
+async def pop_of_entry_not_yet_shown(dut):
+    """A pop accepted two cycles after an event arrived at an empty log removes that event's entry,
+    because the log is stated against arrival cycles: the event arrived before the pop's cycle, so the
+    log was not empty for it. A repeat that arrives after the pop opens a new entry."""
+    await start_clock(dut)
+    dut.event_valid.value = 0
+    dut.event_loc.value = 0
+    dut.corrected.value = 0
+    dut.pop.value = 0
+    dut.timestamp.value = 0
+    await reset(dut)
+    location = Location(0, 0, 0, 3, 4, 0, 77)
+
+    async def cycle(valid=False, pop=False):
+        await FallingEdge(dut.clk)
+        dut.event_valid.value = int(valid)
+        dut.event_loc.value = location.pack() if valid else 0
+        dut.pop.value = int(pop)
+
+    for _ in range(4):
+        await cycle()
+    # the event arrives in cycle A, the pop is accepted in A + 2 and reaches the log one cycle later
+    await cycle(valid=True)
+    await cycle()
+    await cycle()
+    await cycle(pop=True)
+    for _ in range(6):
+        await cycle()
+    await ReadOnly()
+    if read(dut.entries) != 0 or read(dut.head_loc) != 0:
+        raise CheckError(f"{read(dut.entries)} entries, head {read(dut.head_loc):#x}, after the pop of the only "
+                         "entry")
+    await cycle(valid=True)
+    for _ in range(6):
+        await cycle()
+    await ReadOnly()
+    if read(dut.entries) != 1 or read(dut.head_loc) != location.pack() or read(dut.head_count) != 0:
+        raise CheckError(f"{read(dut.entries)} entries, head {read(dut.head_loc):#x} count "
+                         f"{read(dut.head_count)} after a repeat that arrived behind the pop")
+
+
+async def pop_after_late_arrival(dut, gap):
+    """An event arrives at an empty log `gap` cycles before the cycle in which a pop is accepted."""
+    await start_clock(dut)
+    dut.event_valid.value = 0
+    dut.event_loc.value = 0
+    dut.corrected.value = 0
+    dut.pop.value = 0
+    dut.timestamp.value = 0
+    await reset(dut)
+    location = Location(0, 0, 0, 3, 4, 0, 78)
+    for step in range(12):
+        await FallingEdge(dut.clk)
+        dut.event_valid.value = int(step == 2)
+        dut.event_loc.value = location.pack() if step == 2 else 0
+        dut.pop.value = int(step == 2 + gap + 1)
+    await ReadOnly()
+    if read(dut.entries) != 0:
+        raise CheckError(f"{read(dut.entries)} entries after a pop accepted {gap} cycles after the only event "
+                         "arrived")
+
+
+# the log sees a pop one cycle after its acceptance and holds an event's entry only from three cycles after
+# its arrival, so a pop accepted up to one cycle after the arrival finds the log empty and is ignored
+@cocotb.test(expect_fail=True)
+async def pop_one_cycle_after_arrival(dut):
+    """A pop accepted in the cycle after an event arrived at an empty log removes its entry."""
+    await pop_after_late_arrival(dut, 1)
+
+
+@cocotb.test(expect_fail=True)
+async def pop_in_arrival_cycle(dut):
+    """A pop accepted in the arrival cycle of an event at an empty log removes its entry."""
+    await pop_after_late_arrival(dut, 0)

@@ -149,3 +149,8 @@ layout has been run.
   normally split.
 - The overflow protocol model checks three commands per run. Four commands also pass but take about
   four minutes, so the shipped size stays at three.
+- A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
+  holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
+  after it is accepted and holds a new entry only from three cycles after its event arrived. The unit
+  tests `pop_in_arrival_cycle` and `pop_one_cycle_after_arrival` (`err_log`) show it and are marked as
+  expected failures.
