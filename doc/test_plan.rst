@@ -1293,6 +1293,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - keys in every slot, only urgent requests granted, SCRUB_PERIOD 1,024, a single error planted in
        the root of tree 0 five cycles after the walk read starts to wait
      - hint rule of the specification, table model of the test
+   * - ``scrub``
+     - ``many_errors_drain_in_walk_order``
+     - every failing row of one index logged, in walk order, the leaf row's events one per cycle; the walk
+       order and the leaf events' cycles are also checked for every scrub of the other scrub tests
+     - single and double errors planted in every level of every tree, the overflow entry and about 70 %
+       of the leaf slots at index 1, then scrubbing at SCRUB_PERIOD 1
+     - walk order of the specification, table model and SECDED decoder of the test
    * - ``overflow``
      - ``keys_against_random_entries``
      - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and

@@ -39,7 +39,8 @@ module ery_scrub #(
       (CFG.leaf_rows > NODE_ROWS_MAX) ? CFG.leaf_rows : NODE_ROWS_MAX;
   localparam int unsigned ROWS = (CFG.ovf_entries > TABLE_ROWS) ? CFG.ovf_entries : TABLE_ROWS;
   localparam logic [ROW_W-1:0] ROW_LAST = ROW_W'(ROWS - 1);
-  localparam int unsigned ERRORS = STAGES * TREES * SLOTS;
+  localparam int unsigned GROUPS = STAGES * TREES;
+  localparam int unsigned ERRORS = GROUPS * SLOTS;
 
   if (ROWS > (1 << ROW_W) || TREES > ery_pkg::MAX_TREES_C) begin : g_bad_config
     $error("ery_scrub: %0d rows or %0d trees outside the slot format", ROWS, TREES);
@@ -55,69 +56,90 @@ module ery_scrub #(
     SCRUB_WRITE
   } scrub_state_e;
 
-  scrub_state_e                           state_q;
-  logic                                   transfer;
-  logic                                   read_sent;
-  logic                                   write_sent;
+  scrub_state_e                              state_q;
+  logic                                      transfer;
+  logic                                      read_sent;
+  logic                                      write_sent;
 
-  logic               [             31:0] elapsed_q;
-  logic               [             31:0] waited_q;
-  logic                                   due_q;
-  logic                                   overdue_q;
+  logic               [                31:0] elapsed_q;
+  logic               [                31:0] waited_q;
+  logic                                      due_q;
+  logic                                      overdue_q;
 
-  logic               [        ROW_W-1:0] row_q;
-  logic               [        ROW_W-1:0] next_row_q;
-  logic                                   hint_pending_q;
-  logic               [        ROW_W-1:0] hint_row_q;
-  logic                                   hint_read_q;
-  logic                                   hint_take;
-  logic                                   hint_switch;
-  logic               [        ROW_W-1:0] read_row;
+  logic               [           ROW_W-1:0] row_q;
+  logic               [           ROW_W-1:0] next_row_q;
+  logic                                      hint_pending_q;
+  logic               [           ROW_W-1:0] hint_row_q;
+  logic                                      hint_read_q;
+  logic                                      hint_take;
+  logic                                      hint_switch;
+  logic               [           ROW_W-1:0] read_row;
 
-  ery_pkg::token_t                        admit_token;
-  logic                                   row_hit;
-  logic                                   cancel_q;
-  logic                                   cancel_now;
-  logic                                   window_open;
+  ery_pkg::token_t                           admit_token;
+  logic                                      row_hit;
+  logic                                      cancel_q;
+  logic                                      cancel_now;
+  logic                                      window_open;
 
-  ery_pkg::scrub_rd_t                     read_out;
-  ery_pkg::scrub_rd_t                     read_end;
-  logic                                   read_done;
-  logic                                   write_done;
-  logic                                   fix_leaf;
-  ery_pkg::scrub_rd_t                     fix_q;
+  ery_pkg::scrub_rd_t                        read_out;
+  ery_pkg::scrub_rd_t                        read_end;
+  logic                                      read_done;
+  logic                                      write_done;
+  logic                                      fix_leaf;
+  ery_pkg::scrub_rd_t                        fix_q;
 
-  logic               [       RULE_W-1:0] rule_data;
-  logic               [ery_pkg::RULE_R:0] rule_syndrome;
-  logic               [ery_pkg::NODE_R:0] node_syndrome;
-  logic               [              2:0] rule_err;
-  logic               [              2:0] node_err;
-  logic               [       NODE_W-1:0] node_data;
-  logic               [       RULE_W-1:0] fixed_data_q;
-  logic               [    RULE_CW_W-1:0] rule_codeword;
-  logic               [    NODE_CW_W-1:0] node_codeword;
-  logic               [    RULE_CW_W-1:0] fixed_codeword_q;
-  ery_pkg::token_t                        write_token;
+  logic               [          RULE_W-1:0] rule_data;
+  logic               [   ery_pkg::RULE_R:0] rule_syndrome;
+  logic               [   ery_pkg::NODE_R:0] node_syndrome;
+  logic               [                 2:0] rule_err;
+  logic               [                 2:0] node_err;
+  logic               [          NODE_W-1:0] node_data;
+  logic               [          RULE_W-1:0] fixed_data_q;
+  logic               [       RULE_CW_W-1:0] rule_codeword;
+  logic               [       NODE_CW_W-1:0] node_codeword;
+  logic               [       RULE_CW_W-1:0] fixed_codeword_q;
+  ery_pkg::token_t                           write_token;
 
-  logic               [       ERRORS-1:0] pending_q;
-  logic               [       ERRORS-1:0] uncorrectable_q;
-  logic               [       ERRORS-1:0] reported;
-  logic               [       ERRORS-1:0] reported_uncorrectable;
-  logic               [       ERRORS-1:0] first;
-  logic                                   any_pending;
-  logic                                   tree_drain;
-  logic               [       ERRORS-1:0] drained;
-  ery_pkg::elog_loc_t                     first_loc;
-  ery_pkg::elog_loc_t                     ovf_loc;
+  logic               [          ERRORS-1:0] pending_q;
+  logic               [          ERRORS-1:0] uncorrectable_q;
+  logic               [          ERRORS-1:0] reported;
+  logic               [          ERRORS-1:0] reported_uncorrectable;
+  logic                                      any_pending;
+  logic                                      tree_drain;
+  logic               [          ERRORS-1:0] pending_next;
+  logic               [          ERRORS-1:0] taken;
+  logic               [          GROUPS-1:0] group_any_q;
+  logic               [          GROUPS-1:0] group_any_next;
+  logic               [          GROUPS-1:0] group_first;
+  logic                                      group_load;
+  logic               [           SLOTS-1:0] load_bits;
+  logic               [           SLOTS-1:0] load_uncorrectable;
+  logic               [ery_pkg::LEVEL_W-1:0] load_level;
+  logic               [ ery_pkg::TREE_W-1:0] load_tree;
+  logic               [           SLOTS-1:0] drain_bits_q;
+  logic               [           SLOTS-1:0] drain_uncorrectable_q;
+  logic               [ery_pkg::LEVEL_W-1:0] drain_level_q;
+  logic               [ ery_pkg::TREE_W-1:0] drain_tree_q;
+  logic               [           SLOTS-1:0] drain_slot;
+  logic               [           SLOTS-1:0] drain_left;
+  logic                                      drain_emit;
+  ery_pkg::elog_loc_t                        drain_loc;
+  ery_pkg::elog_loc_t                        ovf_loc;
 
-  logic                                   ovf_wait_q;
-  logic                                   ovf_pending_q;
-  logic                                   ovf_uncorrectable_q;
+  logic                                      ovf_wait_q;
+  logic                                      ovf_pending_q;
+  logic                                      ovf_uncorrectable_q;
 
   // error position in the pending vectors: stage, then tree, then slot
   function automatic int unsigned error_index(int unsigned stage, int unsigned tree,
                                               int unsigned slot);
     return (stage * TREES + tree) * SLOTS + slot;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] group_flags(logic [ERRORS-1:0] bits);
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      group_flags[group] = |bits[group*SLOTS+:SLOTS];
+    end
   endfunction
 
   function automatic logic [ery_pkg::LEVEL_W-1:0] stage_level(int unsigned stage);
@@ -410,55 +432,106 @@ module ery_scrub #(
       };
 
   assign tree_drain = !ovf_wait_q && !ovf_pending_q;
-  assign drained = tree_drain ? first : '0;
-  assign any_pending = (|pending_q) || ovf_wait_q || ovf_pending_q;
+  assign any_pending = (|group_any_q) || (|drain_bits_q) || ovf_wait_q || ovf_pending_q;
+
+  // drain in two levels
+  // the first pending group (stage and tree) is found from registered flags and moved whole into the
+  // drain register, which gives one event per cycle. the next group is moved in the cycle in which
+  // the last event of the drain register leaves, so groups follow each other without a gap.
+  always_comb begin
+    drain_slot = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (drain_bits_q[slot]) begin
+        drain_slot = '0;
+        drain_slot[slot] = 1'b1;
+      end
+    end
+  end
+
+  assign drain_emit = tree_drain && (|drain_bits_q);
+  assign drain_left = drain_emit ? (drain_bits_q & ~drain_slot) : drain_bits_q;
+  assign group_load = tree_drain && (|group_any_q) && !(|drain_left);
 
   always_comb begin
-    first = '0;
-    for (int index = ERRORS - 1; index >= 0; index--) begin
-      if (pending_q[index]) begin
-        first = '0;
-        first[index] = 1'b1;
+    group_first = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any_q[group]) begin
+        group_first = '0;
+        group_first[group] = 1'b1;
       end
     end
   end
 
   always_comb begin
-    first_loc = '0;
+    load_bits = '0;
+    load_uncorrectable = '0;
+    load_level = '0;
+    load_tree = '0;
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       for (int unsigned tree = 0; tree < TREES; tree++) begin
-        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-          if (first[error_index(stage, tree, slot)]) begin
-            first_loc.tree |= ery_pkg::TREE_W'(tree);
-            first_loc.level |= stage_level(stage);
-            first_loc.slot |= ery_pkg::SLOT_W'(slot);
-            first_loc.uncorrectable |= uncorrectable_q[error_index(stage, tree, slot)];
-          end
+        if (group_first[stage*TREES+tree]) begin
+          load_bits |= pending_q[error_index(stage, tree, 0)+:SLOTS];
+          load_uncorrectable |= uncorrectable_q[error_index(stage, tree, 0)+:SLOTS];
+          load_level |= stage_level(stage);
+          load_tree |= ery_pkg::TREE_W'(tree);
         end
       end
     end
-    first_loc.source = ery_pkg::ELOG_SCRUB;
-    first_loc.lane   = 1'(LANE);
-    first_loc.row    = 16'(row_q);
+  end
+
+  always_comb begin
+    taken = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      taken[group*SLOTS+:SLOTS] = {SLOTS{group_load && group_first[group]}};
+    end
+    pending_next   = (pending_q & ~taken) | reported;
+    group_any_next = group_flags(pending_next);
+  end
+
+  always_comb begin
+    drain_loc = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (drain_slot[slot]) begin
+        drain_loc.slot |= ery_pkg::SLOT_W'(slot);
+      end
+    end
+    drain_loc.uncorrectable = |(drain_uncorrectable_q & drain_slot);
+    drain_loc.tree = drain_tree_q;
+    drain_loc.level = drain_level_q;
+    drain_loc.source = ery_pkg::ELOG_SCRUB;
+    drain_loc.lane = 1'(LANE);
+    drain_loc.row = 16'(row_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
       uncorrectable_q <= '0;
+      group_any_q <= '0;
+      drain_bits_q <= '0;
       event_valid <= 1'b0;
     end else begin
-      pending_q <= (pending_q & ~drained) | reported;
-      uncorrectable_q <= (uncorrectable_q & ~drained) | reported_uncorrectable;
-      event_valid <= ovf_pending_q || (|drained);
+      pending_q <= pending_next;
+      uncorrectable_q <= (uncorrectable_q & ~taken) | reported_uncorrectable;
+      group_any_q <= group_any_next;
+      drain_bits_q <= group_load ? load_bits : drain_left;
+      event_valid <= ovf_pending_q || drain_emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_load) begin
+      drain_uncorrectable_q <= load_uncorrectable;
+      drain_level_q <= load_level;
+      drain_tree_q <= load_tree;
     end
   end
 
   always_ff @(posedge clk) begin
     if (ovf_pending_q) begin
       event_loc <= ovf_loc;
-    end else if (|drained) begin
-      event_loc <= first_loc;
+    end else if (drain_emit) begin
+      event_loc <= drain_loc;
     end
   end
 
@@ -495,6 +568,12 @@ module ery_scrub #(
 
   report_never_repeats :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(reported & pending_q)));
+
+  group_flags_follow_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) group_any_q == group_flags(pending_q));
+
+  drain_before_next_group :
+  assert property (@(posedge clk) disable iff (!rst_n) group_load |-> !(|drain_left));
 
   read_only_when_drained :
   assert property (@(posedge clk) disable iff (!rst_n) read_sent |-> !any_pending);

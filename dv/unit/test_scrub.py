@@ -133,10 +133,12 @@ class ScrubLaneBench:
             return
         self.logged += len(self.events)
         overflow = [event for event in self.expected_events if event.level == LEVEL_OVERFLOW]
-        if overflow and self.event_order[:1] != overflow:
+        order = [event for _, event in self.event_order]
+        if overflow and order[:1] != overflow:
             raise CheckError(f"cycle {self.cycle}: the overflow event of row {self.read} is not the first of "
-                             f"its scrub: {[str(event) for event in self.event_order]}")
+                             f"its scrub: {[str(event) for event in order]}")
         self.ovf_first += bool(overflow)
+        self.check_walk_order(order)
         self.event_order = []
         if self.events != self.expected_events:
             missing = sorted(map(str, self.expected_events - self.events))
@@ -144,6 +146,22 @@ class ScrubLaneBench:
             raise CheckError(f"cycle {self.cycle}: scrub events of row {self.read}: missing {missing}, extra {extra}")
         self.events = set()
         self.expected_events = None
+
+    def check_walk_order(self, order):
+        """The events of one scrub come in walk order, and those of the leaf row, which are all reported
+        in one cycle, come one per cycle without a gap."""
+        if self.expected_events is None or not order:
+            return
+        walk = [(place[0], place[1], place[2]) for place in self.places(order[0].row)]
+        ranks = [walk.index((event.tree, event.level, event.slot)) if (event.tree, event.level, event.slot)
+                 in walk else -1 for event in order]
+        if ranks != sorted(ranks):
+            raise CheckError(f"cycle {self.cycle}: scrub events of row {self.read} out of walk order: "
+                             f"{[str(event) for event in order]}")
+        leaf = [cycle for cycle, event in self.event_order if event.level == LEVEL_LEAF]
+        if leaf and leaf[-1] - leaf[0] != len(leaf) - 1:
+            raise CheckError(f"cycle {self.cycle}: {len(leaf)} leaf events of row {self.read} took "
+                             f"{leaf[-1] - leaf[0] + 1} cycles")
 
     def step_overflow_fix(self, kind, place):
         """The overflow correction lands after the first slot from the fourth behind the scrub read that
@@ -238,7 +256,7 @@ class ScrubLaneBench:
                 self.next_slot = read(dut.scrub_slot)
             if read(dut.scrub_event_valid):
                 self.events.add(Location.unpack(read(dut.scrub_event_loc)))
-                self.event_order.append(Location.unpack(read(dut.scrub_event_loc)))
+                self.event_order.append((self.cycle, Location.unpack(read(dut.scrub_event_loc))))
             if read(dut.ovf_mask_pop):
                 self.masks.pop(0)
             self.corrected += read(dut.scrub_corrected)
@@ -360,3 +378,24 @@ async def hint_overtakes_waiting_walk_read(dut):
                          f"{error_result + bound} ({bound} cycles after the first error result)")
     bench.keys = False
     await bench.finish()
+
+
+@cocotb.test()
+async def many_errors_drain_in_walk_order(dut):
+    """A scrub read that meets a failing row in every level of every tree and in many leaf slots logs them
+    all, in walk order, the leaf ones one per cycle."""
+    bench = ScrubLaneBench(dut, 45)
+    await bench.start()
+    row = 1
+    for place in bench.places(row):
+        if place[1] == LEVEL_LEAF and bench.rng.random() < 0.3:
+            continue
+        flips = bench.rng.sample(range(bench.code(place).width), bench.rng.choice((1, 2)))
+        bench.queue.append(bench.token(place, bench.rng.getrandbits(bench.code(place).k), flips))
+    await bench.run(len(bench.queue) + 20, 0.0)
+    dut.scrub_period.value = 1
+    await bench.run(3000, 0.0)
+    await bench.finish()
+    dut._log.info("%d scrub reads, %d events, %d scrub writes", bench.reads, bench.logged, bench.writes)
+    if bench.logged < len(bench.places(row)) // 2:
+        raise CheckError(f"only {bench.logged} events logged")
