@@ -273,6 +273,7 @@ module ery_cmd_fetch #(
       .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
   ) u_buffer (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (buf_wr_en),
       .wr_addr(wr_ptr_q[BUF_ADDR_W-1:0]),
       .wr_data({m_axi_rdata, low_beat_q}),

@@ -73,6 +73,7 @@ module ery_fifo #(
     $error("ery_fifo: DEPTH must be at least 1");
   end
 
+`ifndef SYNTHESIS
   push_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
   else $error("ery_fifo: push while full");
@@ -80,5 +81,6 @@ module ery_fifo #(
   pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("ery_fifo: pop while empty");
+`endif
 
 endmodule

@@ -165,6 +165,7 @@ module ery_leaf_stage #(
         .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
     ) u_rules (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ram_en[s]),
         .we   (ram_we[s]),
         .addr (ram_addr),

@@ -118,6 +118,7 @@ module ery_node_stage #(
       .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
   ) u_nodes (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -80,6 +80,7 @@ module ery_ovf_mask_fifo #(
       .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
   ) u_entries (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (push),
       .wr_addr(write_ptr_q),
       .wr_data(push_mask),

@@ -5,6 +5,7 @@ module ery_ram_2p #(
     localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n = 1'b1,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
@@ -199,12 +200,15 @@ module ery_ram_2p #(
   end
 
   // assertions
+  // rst_n serves the checks alone, and an instance that leaves it open is checked from time zero
+`ifndef SYNTHESIS
   wr_addr_in_range :
-  assert property (@(posedge clk) wr_en |-> wr_in_range)
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_in_range)
   else $error("ery_ram_2p: write address %0d outside depth %0d", wr_addr, DEPTH);
 
   rd_addr_in_range :
-  assert property (@(posedge clk) rd_en |-> rd_in_range)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_in_range)
   else $error("ery_ram_2p: read address %0d outside depth %0d", rd_addr, DEPTH);
+`endif
 
 endmodule

@@ -5,6 +5,7 @@ module ery_ram_sp #(
     localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n = 1'b1,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -343,8 +344,11 @@ module ery_ram_sp #(
   end
 
   // assertions
+  // rst_n serves the checks alone, and an instance that leaves it open is checked from time zero
+`ifndef SYNTHESIS
   addr_in_range :
-  assert property (@(posedge clk) en |-> in_range)
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> in_range)
   else $error("ery_ram_sp: address %0d outside depth %0d", addr, DEPTH);
+`endif
 
 endmodule

@@ -19,4 +19,12 @@ module ery_rst_sync (
 
   assign rst_n_out = sync_q[1];
 
+`ifndef SYNTHESIS
+  released_only_after_input :
+  assert property (@(posedge clk) rst_n_out |-> rst_n_in);
+
+  release_after_input_held :
+  assert property (@(posedge clk) $rose(rst_n_out) |-> $past(rst_n_in));
+`endif
+
 endmodule

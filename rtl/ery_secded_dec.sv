@@ -72,4 +72,23 @@ module ery_secded_dec #(
   assign err_single = parity && correctable;
   assign err_double = (|check_sum && !parity) || (parity && !correctable);
 
+  // the decoder has no clock, so its checks are deferred to the end of each time step and skip a
+  // codeword that is still unknown, such as a RAM output before its first read
+`ifndef SYNTHESIS
+  logic known;
+  assign known = !$isunknown(codeword);
+
+  single_and_double_exclusive :
+  assert final (!known || !(err_single && err_double));
+
+  any_error_has_a_class :
+  assert final (!known || err_any == (err_single || err_double));
+
+  clean_codeword_passes_data :
+  assert final (!known || err_any || data == data_in);
+
+  single_error_flips_at_most_one_bit :
+  assert final (!known || $countones(flip) <= 1);
+`endif
+
 endmodule

@@ -49,4 +49,17 @@ module ery_secded_enc #(
 
   assign codeword = {^(data & PARITY_MASK), check, data};
 
+  // the encoder has no clock, so its checks are deferred to the end of each time step and skip data
+  // that is still unknown
+`ifndef SYNTHESIS
+  logic known;
+  assign known = !$isunknown(data);
+
+  codeword_has_even_parity :
+  assert final (!known || !(^codeword));
+
+  data_passes_unchanged :
+  assert final (!known || codeword[DATA_W-1:0] == data);
+`endif
+
 endmodule

@@ -88,6 +88,7 @@ module ery_token_fifo #(
       .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
   ) u_entries (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (push),
       .wr_addr(write_ptr_q),
       .wr_data(push_token),
@@ -108,6 +109,7 @@ module ery_token_fifo #(
       .FLOP_MAX_BITS(CFG.flop_ram_max_bits)
   ) u_lengths (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (length_write),
       .wr_addr(commit_ptr_q),
       .wr_data(BATCH_LEN_W'(newly_committed)),
@@ -187,6 +189,9 @@ module ery_token_fifo #(
 
   commit_or_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
+
+  rollback_without_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !push_valid);
 
   prefetch_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
