@@ -107,9 +107,10 @@ scrubber and the export sweep for as long as the host leaves the output stalled.
 Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a
 statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
 every M-th tick (M is the maintenance share register), and admission then reserves the next slot of the
-parity it needs, outside any batch. The opportunities alternate between the two parities, so neither
-statistics bank can be starved by keys and tokens that fall on the other. Admission's own phase bit
-toggles in every cycle from reset and is given to the statistics units.
+parity it needs, outside any batch. While that slot is owed, later opportunities leave their credit to
+the tokens, and a reserved slot whose request has gone is treated as free. The opportunities alternate
+between the two parities, so neither statistics bank can be starved by keys and tokens that fall on the
+other. Admission's own phase bit toggles in every cycle from reset and is given to the statistics units.
 
 Overflow table
 --------------
@@ -162,12 +163,14 @@ stage's worst path, which runs from the RAM output into the partial syndromes. A
 writes the first correctable codeword, with its tree, level and slot, into the scrub read's own payload
 if it is still empty, so the find rides the slot chain to the end of the lane without a register chain
 of its own. The reports' error bits gather in the scrubber in one vector of stage, tree and slot, which
-drains one event per cycle into the error log.
+drains one event per cycle into the error log. A registered flag per stage and tree picks the first
+pending group, whose eight slot bits move into a drain register, and the next group moves in the cycle
+in which the last event of the previous one leaves.
 
 The scrubber (``ery_scrub``, one per lane) paces its walk with ``SCRUB_PERIOD``, asks admission for a
 free slot and marks the request overdue after another period. The merger's correctable lookup events
 also reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read,
-without moving the walk, so that an upset in a root or an upper level fails the lane's keys only for
+also in place of a walk read that still waits for its slot, without moving the walk, so that an upset in a root or an upper level fails the lane's keys only for
 about two maintenance waits and a lane trip. When its read reaches the end of the lane with
 a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a scrub write
 slot, which is always overdue. From the cycle after the scrub read leaves admission until the cycle in

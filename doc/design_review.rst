@@ -350,3 +350,67 @@ specification.
      - low
      - A third Murphi model covers them (``dv/murphi/ovf_protocol.m``).
      - ``make model``, which runs outside CI
+
+Code review
+-----------
+
+The RTL was reviewed against the specification after the units ran at the top level. Row 39 was
+reported as a pop that removes an entry of an empty log. By the arrival-cycle rules of the log that
+case is correct, because the event arrived before the pop's cycle, and the row gives the opposite fault
+that the covering tests found. Row 40 removed a long search path, and no synthesis has been run since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 36
+     - A lookup hint was taken only when the scrubber left idle. A walk read already waiting for a slot
+       under keys in every cycle held the hint back until the read was overdue, about ``SCRUB_PERIOD``
+       cycles, far past the bound for keys to read the corrected row.
+     - medium
+     - A hint that arrives while a walk read still waits takes over the request, which has sent
+       nothing, and the walk position stays.
+     - unit ``hint_overtakes_waiting_walk_read`` (``scrub``)
+   * - 37
+     - A second maintenance opportunity taken while the first one's slot was still held back by a batch
+       overwrote the owed slot's owner and parity. The first request lost its slot, two tick credits
+       paid for one slot, and an opportunity taken in the two cycles after a slot started could hand
+       that slot to the new owner, granting a statistics gap in the other bank's phase. No request hung,
+       because a gap or scrub request stays until it is served.
+     - medium
+     - An opportunity that comes while a slot is owed and not started leaves its credit to the tokens,
+       and each started slot carries its owner and parity to the cycle in which it is used.
+     - unit ``opportunities_beside_batches`` (``admit``)
+   * - 38
+     - A reserved maintenance slot whose request had gone (served in a free slot, or a cancelled scrub
+       write) left admission as a bubble while a single token waited.
+     - low
+     - Such a slot counts as free, so it goes to a single token, a gap or a scrub, or earns a credit.
+     - unit ``unused_reservation_goes_to_token`` (``admit``)
+   * - 39
+     - A pop accepted in the arrival cycle of an event at an otherwise empty log, or in the cycle after,
+       is ignored and the event's entry stays, although the event arrived before the pop took effect.
+     - low
+     - None yet. It is listed in the README's known issues.
+     - unit ``pop_in_arrival_cycle`` and ``pop_one_cycle_after_arrival`` (``err_log``), expected to
+       fail, and ``pop_of_entry_not_yet_shown``, which passes
+   * - 40
+     - The scrubber found its next event with one priority search over 936 pending bits at full size
+       and encoded it in the same cycle.
+     - low
+     - The first pending stage and tree is found from registered flags and moved into a drain register
+       of eight slots, which keeps the walk order and one event per cycle.
+     - unit ``many_errors_drain_in_walk_order`` and the walk-order check of every ``scrub`` test
+   * - 41
+     - The SECDED encoder and decoder and the reset synchronizer had no assertions, the RAM and FIFO
+       wrappers' assertions were compiled into synthesis and the RAM ones had no reset condition, and
+       the token FIFO did not check that a rollback comes without a push.
+     - low
+     - Assertions added and placed outside synthesis. The RAM wrappers take a reset for their checks
+       alone, which the statistics banks leave open.
+     - every suite, with assertions on
