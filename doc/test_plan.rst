@@ -1366,6 +1366,18 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - the repeat count of an entry and the dropped count stop at 0xFFFF
      - a full log, one held location in every cycle beside new locations, 65,551 cycles
      - log model of the test
+   * - ``err_log``
+     - ``pop_of_entry_not_yet_shown``
+     - a pop accepted two cycles after an event arrived at an empty log removes its entry, and a repeat
+       that arrives later opens a new entry with count zero
+     - one event, one pop, one repeat
+     - arrival-cycle rules of the specification
+   * - ``err_log``
+     - ``pop_one_cycle_after_arrival``, ``pop_in_arrival_cycle``
+     - the same for a pop accepted one cycle after or in the event's arrival cycle, marked as expected
+       failures (see the README's known issues)
+     - one event and one pop
+     - arrival-cycle rules of the specification
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their
@@ -1393,6 +1405,19 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        bank
      - keys, tokens, overdue scrubs and gap requests in every cycle at N = 7 and M = 2, over 7,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``opportunities_beside_batches``
+     - gaps granted only on their bank's phase and within 4·M·(N + 1) + B + 8 cycles, both banks and
+       the scrub served, at least (N − 1)W/N − B − 1 keys
+     - batches of the largest length, keys, overdue scrubs and gap requests in every cycle at N = 2 and
+       M = 2, over 4,000 cycles
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``unused_reservation_goes_to_token``
+     - no empty slot while keys and single tokens wait, also when a reserved slot's scrub request has gone
+     - keys and single tokens in every cycle, overdue scrub requests present in half the cycles at random,
+       M = 2, over 6,000 cycles
+     - slot scheduling rules of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten
@@ -1410,6 +1435,20 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - scrub reads at least SCRUB_PERIOD cycles apart and none after it is cleared
      - SCRUB_PERIOD 57, then 0
      - pacing rule of the specification
+   * - ``scrub``
+     - ``hint_overtakes_waiting_walk_read``
+     - a hint taken while a walk read waits for its slot is scrubbed ahead of it, the row written back
+       within 4·M·(N + 1) + 2·B + 2·LAT + 8 cycles of the first error result
+     - keys in every slot, only urgent requests granted, SCRUB_PERIOD 1,024, a single error planted in
+       the root of tree 0 five cycles after the walk read starts to wait
+     - hint rule of the specification, table model of the test
+   * - ``scrub``
+     - ``many_errors_drain_in_walk_order``
+     - every failing row of one index logged, in walk order, the leaf row's events one per cycle; the walk
+       order and the leaf events' cycles are also checked for every scrub of the other scrub tests
+     - single and double errors planted in every level of every tree, the overflow entry and about 70 %
+       of the leaf slots at index 1, then scrubbing at SCRUB_PERIOD 1
+     - walk order of the specification, table model and SECDED decoder of the test
    * - ``overflow``
      - ``keys_against_random_entries``
      - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and

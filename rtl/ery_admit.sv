@@ -92,6 +92,13 @@ module ery_admit #(
   logic                                     maint_start;
   logic                                     maint_hold_q;
   logic                                     in_maint_q;
+  logic                                     maint_hold_scrub_q;
+  logic                                     maint_hold_parity_q;
+  logic                                     in_maint_scrub_q;
+  logic                                     in_maint_parity_q;
+  logic                                     maint_scrub_use;
+  logic                                     maint_gap_use;
+  logic                                     slot_free;
   logic                                     free_gap;
   logic                                     free_scrub;
   logic                                     maint_scrub_slot;
@@ -203,7 +210,7 @@ module ery_admit #(
   assign opportunity = tick && (maint_ticks_q >= maint_every - 1'b1);
   assign scrub_eligible = scrub_valid && scrub_urgent;
   assign gap_eligible = gap_req && (gap_bank == opportunity_parity_q);
-  assign maint_take = opportunity && (scrub_eligible || gap_eligible);
+  assign maint_take = opportunity && (!maint_owed_q || maint_start) && (scrub_eligible || gap_eligible);
   assign maint_take_scrub = scrub_eligible && (!gap_eligible || maint_turn_q);
   assign token_tick = tick && !maint_take;
 
@@ -240,13 +247,22 @@ module ery_admit #(
   // later, three phase toggles from now
   assign maint_start = maint_owed_q && (!phase_q == maint_parity_q) && !run_continue;
 
+  // the started slot keeps its own owner, because the next opportunity may already reserve again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       maint_hold_q <= 1'b0;
-      in_maint_q   <= 1'b0;
+      in_maint_q <= 1'b0;
+      maint_hold_scrub_q <= 1'b0;
+      maint_hold_parity_q <= 1'b0;
+      in_maint_scrub_q <= 1'b0;
+      in_maint_parity_q <= 1'b0;
     end else begin
       maint_hold_q <= maint_start;
-      in_maint_q   <= maint_hold_q;
+      in_maint_q <= maint_hold_q;
+      maint_hold_scrub_q <= maint_scrub_q;
+      maint_hold_parity_q <= maint_parity_q;
+      in_maint_scrub_q <= maint_hold_scrub_q;
+      in_maint_parity_q <= maint_hold_parity_q;
     end
   end
 
@@ -256,7 +272,7 @@ module ery_admit #(
   // whole length.
   assign batch_head = tok_head.batch_len > BATCH_LEN_W'(1);
   assign head_len = batch_head ? tok_head.batch_len : BATCH_LEN_W'(1);
-  assign idle_pop = in_free_q && tok_valid && !batch_head && !hold_q;
+  assign idle_pop = slot_free && tok_valid && !batch_head && !hold_q;
   assign tok_pop = hold_q || idle_pop;
 
   assign run_continue = (run_left_q != '0);
@@ -281,7 +297,7 @@ module ery_admit #(
   end
 
   // token credit
-  assign earn_idle = in_free_q && !idle_pop && !free_gap && !free_scrub;
+  assign earn_idle = slot_free && !idle_pop && !free_gap && !free_scrub;
   assign spend = run_start ? TOKEN_SUM_W'(head_len) : '0;
   assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(token_tick)
       + TOKEN_SUM_W'(earn_idle) - spend;
@@ -346,11 +362,15 @@ module ery_admit #(
   end
 
   // maintenance slots
-  // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub
-  assign free_gap = in_free_q && !idle_pop && gap_req && (gap_bank == !phase_q);
-  assign free_scrub = in_free_q && !idle_pop && !free_gap && scrub_valid;
-  assign maint_scrub_slot = (in_maint_q && maint_scrub_q && scrub_valid) || free_scrub;
-  assign gap_slot = (in_maint_q && !maint_scrub_q && (gap_bank == maint_parity_q)) || free_gap;
+  // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub.
+  // a reserved slot whose request has gone (served in a free slot, or a cancelled scrub write) is free.
+  assign maint_scrub_use = in_maint_q && in_maint_scrub_q && scrub_valid;
+  assign maint_gap_use = in_maint_q && !in_maint_scrub_q && gap_req && (gap_bank == in_maint_parity_q);
+  assign slot_free = in_free_q || (in_maint_q && !maint_scrub_use && !maint_gap_use);
+  assign free_gap = slot_free && !idle_pop && gap_req && (gap_bank == !phase_q);
+  assign free_scrub = slot_free && !idle_pop && !free_gap && scrub_valid;
+  assign maint_scrub_slot = maint_scrub_use || free_scrub;
+  assign gap_slot = maint_gap_use || free_gap;
   assign scrub_ready = maint_scrub_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -419,8 +439,11 @@ module ery_admit #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       in_maint_q
   ) |-> phase_o == $past(
-      maint_parity_q, 3
+      in_maint_parity_q
   ));
+
+  reservation_kept_until_started :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_owed_q && !maint_start |-> !maint_take);
 
   gap_on_its_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
