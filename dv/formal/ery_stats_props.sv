@@ -266,8 +266,8 @@ module ery_stats_props #(
       flush_rsp_expect_q   <= 1'b0;
       flush_clears_q       <= '0;
     end else begin
-      sweep_expect_valid_q <= carry_here && u_stats.op_carry_q.sweep;
-      flush_in_valid_q     <= carry_here && u_stats.op_carry_q.flush;
+      sweep_expect_valid_q <= carry_here && u_stats.u_rmw.op_carry_q.sweep;
+      flush_in_valid_q     <= carry_here && u_stats.u_rmw.op_carry_q.flush;
       if (flush_in_valid_q) begin
         flush_part_valid_q <= !flush_part_valid_q;
       end
@@ -321,13 +321,13 @@ module ery_stats_props #(
 
       // a hit writes its count plus one, and a clear takes exactly the count prior it
       hit_writes_count :
-      assert (!(carry_here && u_stats.op_carry_q.add) || row_model(
+      assert (!(carry_here && u_stats.u_rmw.op_carry_q.add) || row_model(
           u_stats.new_counts
       ) == after_q[4]);
 
       clear_returns_count :
-      assert (!(carry_here && u_stats.op_carry_q.clear) || row_model(
-          u_stats.returned_q
+      assert (!(carry_here && u_stats.u_rmw.op_carry_q.clear) || row_model(
+          u_stats.u_rmw.returned_q
       ) == before_q[4]);
 
       // the sweep response and the flush response carry those counts
@@ -375,14 +375,14 @@ module ery_stats_props #(
   ery_secded_enc #(
       .DATA_W(COUNTER_W)
   ) u_check_code (
-      .data    (u_stats.codeword_q[COUNTER_W-1:0]),
+      .data    (u_stats.u_rmw.codeword_q[COUNTER_W-1:0]),
       .codeword(check_code)
   );
 
   ery_secded_enc #(
       .DATA_W(COUNTER_W)
   ) u_write_code (
-      .data    (u_stats.write_q.counts),
+      .data    (u_stats.u_rmw.write_q.counts),
       .codeword(write_code)
   );
 
@@ -413,8 +413,8 @@ module ery_stats_props #(
   logic                   [PIPE-1:0] chain_ok;
   logic                   [     4:0] flush_ops;
 
-  assign codeword_counts = ery_pkg::stats_counts_t'(u_stats.codeword_q[COUNTER_W-1:0]);
-  assign read_counts = u_stats.read_counts_q;
+  assign codeword_counts = ery_pkg::stats_counts_t'(u_stats.u_rmw.codeword_q[COUNTER_W-1:0]);
+  assign read_counts = u_stats.u_rmw.read_counts_q;
   for (genvar b = 0; b < BANKS; b++) begin : g_rdata
     assign rdata[b] = u_stats.g_bank[b].g_part[0].u_counters.g_flops.rdata_q;
     assign rdata_counts[b] = ery_pkg::stats_counts_t'(rdata[b][COUNTER_W-1:0]);
@@ -442,9 +442,9 @@ module ery_stats_props #(
     flush_ops = '0;
     flush_ops += 5'(u_stats.op_read_q.valid && u_stats.op_read_q.flush);
     flush_ops += 5'(u_stats.op_capture_q.valid && u_stats.op_capture_q.flush);
-    flush_ops += 5'(u_stats.op_check_q.valid && u_stats.op_check_q.flush);
-    flush_ops += 5'(u_stats.op_add_q.valid && u_stats.op_add_q.flush);
-    flush_ops += 5'(u_stats.op_carry_q.valid && u_stats.op_carry_q.flush);
+    flush_ops += 5'(u_stats.u_rmw.op_check_q.valid && u_stats.u_rmw.op_check_q.flush);
+    flush_ops += 5'(u_stats.u_rmw.op_add_q.valid && u_stats.u_rmw.op_add_q.flush);
+    flush_ops += 5'(u_stats.u_rmw.op_carry_q.valid && u_stats.u_rmw.op_carry_q.flush);
   end
 
   if (INVARIANTS) begin : g_invariants
@@ -453,44 +453,44 @@ module ery_stats_props #(
         stages_match :
         assert ((here_q[0] == (u_stats.op_read_q.valid && u_stats.op_read_q.flow == watch_flow))
             && (here_q[1] == (u_stats.op_capture_q.valid && u_stats.op_capture_q.flow == watch_flow))
-            && (here_q[2] == (u_stats.op_check_q.valid && u_stats.op_check_q.flow == watch_flow))
-            && (here_q[3] == (u_stats.op_add_q.valid && u_stats.op_add_q.flow == watch_flow))
-            && (here_q[4] == (u_stats.op_carry_q.valid && u_stats.op_carry_q.flow == watch_flow))
-            && (writes[5] == (u_stats.write_valid_q && u_stats.write_q.flow == watch_flow))
-            && (writes[6] == (u_stats.written_valid_q[0] && u_stats.written_q[0].flow == watch_flow))
-            && (writes[7] == (u_stats.written_valid_q[1] && u_stats.written_q[1].flow == watch_flow)));
+            && (here_q[2] == (u_stats.u_rmw.op_check_q.valid && u_stats.u_rmw.op_check_q.flow == watch_flow))
+            && (here_q[3] == (u_stats.u_rmw.op_add_q.valid && u_stats.u_rmw.op_add_q.flow == watch_flow))
+            && (here_q[4] == (u_stats.u_rmw.op_carry_q.valid && u_stats.u_rmw.op_carry_q.flow == watch_flow))
+            && (writes[5] == (u_stats.u_rmw.write_valid_q && u_stats.u_rmw.write_q.flow == watch_flow))
+            && (writes[6] == (u_stats.u_rmw.written_valid_q[0] && u_stats.u_rmw.written_q[0].flow == watch_flow))
+            && (writes[7] == (u_stats.u_rmw.written_valid_q[1] && u_stats.u_rmw.written_q[1].flow == watch_flow)));
 
         stage_flags_match :
         assert ((!here_q[0] || {u_stats.op_read_q.bank, u_stats.op_read_q.add,
             u_stats.op_read_q.clear} == {bank_q[0], add_q[0], clear_q[0]})
             && (!here_q[1] || {u_stats.op_capture_q.bank, u_stats.op_capture_q.add,
             u_stats.op_capture_q.clear} == {bank_q[1], add_q[1], clear_q[1]})
-            && (!here_q[2] || {u_stats.op_check_q.bank, u_stats.op_check_q.add,
-            u_stats.op_check_q.clear} == {bank_q[2], add_q[2], clear_q[2]})
-            && (!here_q[3] || {u_stats.op_add_q.bank, u_stats.op_add_q.add,
-            u_stats.op_add_q.clear} == {bank_q[3], add_q[3], clear_q[3]})
-            && (!here_q[4] || {u_stats.op_carry_q.bank, u_stats.op_carry_q.add,
-            u_stats.op_carry_q.clear} == {bank_q[4], add_q[4], clear_q[4]})
-            && (!writes[5] || u_stats.write_q.bank == bank_q[5])
-            && (!writes[6] || u_stats.written_q[0].bank == bank_q[6])
-            && (!writes[7] || u_stats.written_q[1].bank == bank_q[7]));
+            && (!here_q[2] || {u_stats.u_rmw.op_check_q.bank, u_stats.u_rmw.op_check_q.add,
+            u_stats.u_rmw.op_check_q.clear} == {bank_q[2], add_q[2], clear_q[2]})
+            && (!here_q[3] || {u_stats.u_rmw.op_add_q.bank, u_stats.u_rmw.op_add_q.add,
+            u_stats.u_rmw.op_add_q.clear} == {bank_q[3], add_q[3], clear_q[3]})
+            && (!here_q[4] || {u_stats.u_rmw.op_carry_q.bank, u_stats.u_rmw.op_carry_q.add,
+            u_stats.u_rmw.op_carry_q.clear} == {bank_q[4], add_q[4], clear_q[4]})
+            && (!writes[5] || u_stats.u_rmw.write_q.bank == bank_q[5])
+            && (!writes[6] || u_stats.u_rmw.written_q[0].bank == bank_q[6])
+            && (!writes[7] || u_stats.u_rmw.written_q[1].bank == bank_q[7]));
 
         stage_banks :
         assert ((!u_stats.op_read_q.valid || u_stats.op_read_q.bank == stage_bank(
             0
         )) && (!u_stats.op_capture_q.valid || u_stats.op_capture_q.bank == stage_bank(
             1
-        )) && (!u_stats.op_check_q.valid || u_stats.op_check_q.bank == stage_bank(
+        )) && (!u_stats.u_rmw.op_check_q.valid || u_stats.u_rmw.op_check_q.bank == stage_bank(
             2
-        )) && (!u_stats.op_add_q.valid || u_stats.op_add_q.bank == stage_bank(
+        )) && (!u_stats.u_rmw.op_add_q.valid || u_stats.u_rmw.op_add_q.bank == stage_bank(
             3
-        )) && (!u_stats.op_carry_q.valid || u_stats.op_carry_q.bank == stage_bank(
+        )) && (!u_stats.u_rmw.op_carry_q.valid || u_stats.u_rmw.op_carry_q.bank == stage_bank(
             4
-        )) && (!u_stats.write_valid_q || u_stats.write_q.bank == stage_bank(
+        )) && (!u_stats.u_rmw.write_valid_q || u_stats.u_rmw.write_q.bank == stage_bank(
             5
-        )) && (!u_stats.written_valid_q[0] || u_stats.written_q[0].bank == stage_bank(
+        )) && (!u_stats.u_rmw.written_valid_q[0] || u_stats.u_rmw.written_q[0].bank == stage_bank(
             6
-        )) && (!u_stats.written_valid_q[1] || u_stats.written_q[1].bank == stage_bank(
+        )) && (!u_stats.u_rmw.written_valid_q[1] || u_stats.u_rmw.written_q[1].bank == stage_bank(
             7
         )));
 
@@ -499,38 +499,38 @@ module ery_stats_props #(
         stage_kinds :
         assert ((!u_stats.op_read_q.flush || u_stats.op_read_q.clear)
             && (!u_stats.op_capture_q.flush || u_stats.op_capture_q.clear)
-            && (!u_stats.op_check_q.flush || u_stats.op_check_q.clear)
-            && (!u_stats.op_add_q.flush || u_stats.op_add_q.clear)
-            && (!u_stats.op_carry_q.flush || u_stats.op_carry_q.clear)
+            && (!u_stats.u_rmw.op_check_q.flush || u_stats.u_rmw.op_check_q.clear)
+            && (!u_stats.u_rmw.op_add_q.flush || u_stats.u_rmw.op_add_q.clear)
+            && (!u_stats.u_rmw.op_carry_q.flush || u_stats.u_rmw.op_carry_q.clear)
             && (!u_stats.op_read_q.sweep || (u_stats.op_read_q.clear && !u_stats.op_read_q.add))
             && (!u_stats.op_capture_q.sweep
             || (u_stats.op_capture_q.clear && !u_stats.op_capture_q.add))
-            && (!u_stats.op_check_q.sweep || (u_stats.op_check_q.clear && !u_stats.op_check_q.add))
-            && (!u_stats.op_add_q.sweep || (u_stats.op_add_q.clear && !u_stats.op_add_q.add))
-            && (!u_stats.op_carry_q.sweep || (u_stats.op_carry_q.clear && !u_stats.op_carry_q.add)));
+            && (!u_stats.u_rmw.op_check_q.sweep || (u_stats.u_rmw.op_check_q.clear && !u_stats.u_rmw.op_check_q.add))
+            && (!u_stats.u_rmw.op_add_q.sweep || (u_stats.u_rmw.op_add_q.clear && !u_stats.u_rmw.op_add_q.add))
+            && (!u_stats.u_rmw.op_carry_q.sweep || (u_stats.u_rmw.op_carry_q.clear && !u_stats.u_rmw.op_carry_q.add)));
 
         stage_lengths :
         assert (u_stats.op_read_q.length == '0 && u_stats.op_capture_q.length == '0
-            && u_stats.op_check_q.length == '0 && u_stats.op_add_q.length == '0
-            && u_stats.op_carry_q.length == '0);
+            && u_stats.u_rmw.op_check_q.length == '0 && u_stats.u_rmw.op_add_q.length == '0
+            && u_stats.u_rmw.op_carry_q.length == '0);
 
         stage_flows :
         assert ((!u_stats.op_read_q.valid || (32'(u_stats.op_read_q.flow) < FLOWS
             && (!u_stats.op_read_q.flush || u_stats.op_read_q.flow == watch_flow)))
             && (!u_stats.op_capture_q.valid || (32'(u_stats.op_capture_q.flow) < FLOWS
             && (!u_stats.op_capture_q.flush || u_stats.op_capture_q.flow == watch_flow)))
-            && (!u_stats.op_check_q.valid || (32'(u_stats.op_check_q.flow) < FLOWS
-            && (!u_stats.op_check_q.flush || u_stats.op_check_q.flow == watch_flow)))
-            && (!u_stats.op_add_q.valid || (32'(u_stats.op_add_q.flow) < FLOWS
-            && (!u_stats.op_add_q.flush || u_stats.op_add_q.flow == watch_flow)))
-            && (!u_stats.op_carry_q.valid || (32'(u_stats.op_carry_q.flow) < FLOWS
-            && (!u_stats.op_carry_q.flush || u_stats.op_carry_q.flow == watch_flow)))
-            && (!u_stats.write_valid_q || 32'(u_stats.write_q.flow) < FLOWS)
-            && (!u_stats.written_valid_q[0] || 32'(u_stats.written_q[0].flow) < FLOWS)
-            && (!u_stats.written_valid_q[1] || 32'(u_stats.written_q[1].flow) < FLOWS)
-            && (!u_stats.flush_wait_q.valid || 32'(u_stats.flush_wait_q.flow) < FLOWS)
-            && (!(u_stats.read_valid_q[0] || u_stats.read_wait_q[0])
-            || 32'(u_stats.read_flow_q[0]) < FLOWS));
+            && (!u_stats.u_rmw.op_check_q.valid || (32'(u_stats.u_rmw.op_check_q.flow) < FLOWS
+            && (!u_stats.u_rmw.op_check_q.flush || u_stats.u_rmw.op_check_q.flow == watch_flow)))
+            && (!u_stats.u_rmw.op_add_q.valid || (32'(u_stats.u_rmw.op_add_q.flow) < FLOWS
+            && (!u_stats.u_rmw.op_add_q.flush || u_stats.u_rmw.op_add_q.flow == watch_flow)))
+            && (!u_stats.u_rmw.op_carry_q.valid || (32'(u_stats.u_rmw.op_carry_q.flow) < FLOWS
+            && (!u_stats.u_rmw.op_carry_q.flush || u_stats.u_rmw.op_carry_q.flow == watch_flow)))
+            && (!u_stats.u_rmw.write_valid_q || 32'(u_stats.u_rmw.write_q.flow) < FLOWS)
+            && (!u_stats.u_rmw.written_valid_q[0] || 32'(u_stats.u_rmw.written_q[0].flow) < FLOWS)
+            && (!u_stats.u_rmw.written_valid_q[1] || 32'(u_stats.u_rmw.written_q[1].flow) < FLOWS)
+            && (!u_stats.u_select.flush_wait_q.valid || 32'(u_stats.u_select.flush_wait_q.flow) < FLOWS)
+            && (!(u_stats.u_select.read_valid_q[0] || u_stats.u_select.read_wait_q[0])
+            || 32'(u_stats.u_select.read_flow_q[0]) < FLOWS));
 
         rows_stored :
         assert (!u_stats.init_done_q || (stored[0] == stored_code[0] && stored[1] == stored_code[1]
@@ -557,40 +557,40 @@ module ery_stats_props #(
         )));
 
         captured_data :
-        assert (!here_q[2] || (u_stats.codeword_q == check_code && row_model(
+        assert (!here_q[2] || (u_stats.u_rmw.codeword_q == check_code && row_model(
             codeword_counts
         ) == seen_from(
             6, bank_q[2]
         )));
 
         checked_data :
-        assert (!here_q[3] || (!u_stats.single_q && !u_stats.double_q && row_model(
+        assert (!here_q[3] || (!u_stats.u_rmw.single_q && !u_stats.u_rmw.double_q && row_model(
             read_counts
         ) == seen_from(
             7, bank_q[3]
-        ) && u_stats.near_q == writes[5] && u_stats.far_q == writes[7]));
+        ) && u_stats.u_rmw.near_q == writes[5] && u_stats.u_rmw.far_q == writes[7]));
 
         add_data :
         assert (!here_q[4] || (row_model(
-            u_stats.returned_q
+            u_stats.u_rmw.returned_q
         ) == before_q[4] &&
-            u_stats.packets_sum_q == {1'b0, (clear_q[4] ? 32'd0 : before_q[4].packets)} + 1'b1 &&
-            u_stats.poison_q == (!clear_q[4] && before_q[4].error) && !u_stats.low_sum_q[32]));
+            u_stats.u_rmw.packets_sum_q == {1'b0, (clear_q[4] ? 32'd0 : before_q[4].packets)} + 1'b1 &&
+            u_stats.u_rmw.poison_q == (!clear_q[4] && before_q[4].error) && !u_stats.u_rmw.low_sum_q[32]));
 
         write_data :
         assert ((!writes[5] || (row_model(
-            u_stats.write_q.counts
-        ) == after_q[5] && u_stats.write_check_q == write_code[COUNTER_CW_W-1:COUNTER_W])) &&
+            u_stats.u_rmw.write_q.counts
+        ) == after_q[5] && u_stats.u_rmw.write_check_q == write_code[COUNTER_CW_W-1:COUNTER_W])) &&
             (!writes[6] || row_model(
-            u_stats.written_q[0].counts
+            u_stats.u_rmw.written_q[0].counts
         ) == after_q[6]) && (!writes[7] || row_model(
-            u_stats.written_q[1].counts
+            u_stats.u_rmw.written_q[1].counts
         ) == after_q[7]));
 
         flush_flow_state :
-        assert ((u_stats.flush_busy_q == flush_open_q)
-            && (!u_stats.flush_wait_q.valid || (flush_open_q && u_stats.flush_wait_q.flow == watch_flow))
-            && (u_stats.flush_wait_q.valid == (flush_open_q && flush_clears_q == 2'd1))
+        assert ((u_stats.u_select.flush_busy_q == flush_open_q)
+            && (!u_stats.u_select.flush_wait_q.valid || (flush_open_q && u_stats.u_select.flush_wait_q.flow == watch_flow))
+            && (u_stats.u_select.flush_wait_q.valid == (flush_open_q && flush_clears_q == 2'd1))
             && (u_stats.flush_in_valid_q == flush_in_valid_q)
             && (u_stats.part_valid_q == flush_part_valid_q)
             && (u_stats.sum_valid_q == flush_sum_valid_q)
@@ -605,8 +605,8 @@ module ery_stats_props #(
             && !flush_sum_valid_q && !flush_rsp_expect_q)));
 
         sweep_state :
-        assert ((!u_stats.op_carry_q.valid || !u_stats.op_carry_q.flush
-            || u_stats.op_carry_q.flow == watch_flow)
+        assert ((!u_stats.u_rmw.op_carry_q.valid || !u_stats.u_rmw.op_carry_q.flush
+            || u_stats.u_rmw.op_carry_q.flow == watch_flow)
             && (!u_stats.sweep_rsp_valid_q || u_stats.sweep_rsp_q.flow != watch_flow
             || sweep_expect_valid_q)
             && (!sweep_expect_valid_q || (u_stats.sweep_rsp_valid_q
