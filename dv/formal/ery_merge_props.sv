@@ -1,5 +1,7 @@
 module ery_merge_props #(
-    parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL
+    parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL,
+    parameter bit FENCE_CHECK = 1'b0,
+    parameter int unsigned FENCE_K = 1
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -105,6 +107,58 @@ module ery_merge_props #(
       assert (32'(in_merger_q) == 32'(u_merge.gather_key_q) + 32'(u_merge.class_key_q)
           + 32'(u_merge.format_valid_q) + 32'(u_merge.queue_count) + 32'(u_merge.head_valid_q)
           && 32'(in_merger_q) <= CREDITS && 32'(u_merge.ahead_q) == 32'(in_merger_q));
+    end
+  end
+
+  // fence bound: a fence or flush that reaches the merger while the result output stays ready is
+  // released within LAT + 1 cycles, because at most LAT + 1 results are ahead of it
+  localparam int unsigned LAT = ery_pkg::lane_latency(CFG);
+  localparam int unsigned FENCE_BOUND = LAT + FENCE_K;
+
+  if (FENCE_CHECK) begin : g_fence
+    logic       barrier_in;
+    logic       waiting_q;
+    logic       ready_kept_q;
+    logic [7:0] waited_q;
+
+    assign barrier_in = (slot_i.kind == ery_pkg::SLOT_TOKEN)
+        && (ery_pkg::slot_token(slot_i).op inside {ery_pkg::TOK_FENCE, ery_pkg::TOK_FLUSH});
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_q    <= 1'b0;
+        ready_kept_q <= 1'b0;
+        waited_q     <= '0;
+      end else if (barrier_in) begin
+        waiting_q    <= 1'b1;
+        ready_kept_q <= m_res_tready;
+        waited_q     <= 8'd1;
+      end else if (waiting_q) begin
+        waiting_q    <= !release_valid;
+        ready_kept_q <= ready_kept_q && m_res_tready;
+        waited_q     <= (waited_q == 8'hff) ? waited_q : waited_q + 1'b1;
+      end
+    end
+
+    // at most one fence or flush is open, from its token FIFO write until it completes
+    always_comb begin
+      if (started_q) begin
+        assume (!(barrier_in && waiting_q));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        fence_waits_for_stall : cover (waiting_q && !ready_kept_q && waited_q == 8'(FENCE_BOUND + 2));
+        fence_at_bound : cover (waiting_q && ready_kept_q && release_valid
+            && waited_q == 8'(FENCE_BOUND));
+
+        fence_released_in_bound :
+        assert (!(waiting_q && ready_kept_q && !release_valid) || waited_q < 8'(FENCE_BOUND));
+
+        fence_tracked :
+        assert (waiting_q == (u_merge.barrier_open_q || release_valid));
+      end
     end
   end
 
