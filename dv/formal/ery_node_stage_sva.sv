@@ -1,14 +1,12 @@
 module ery_node_stage_sva #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL,
     parameter int unsigned TREE = 0,
-    parameter int unsigned LEVEL = 1,
-    parameter type slot_t = ery_pkg::slot_t,
-    parameter type walk_t = ery_pkg::walk_t
+    parameter int unsigned LEVEL = 1
 ) (
     input logic                          clk,
     input logic                          rst_n,
-    input slot_t                         slot_i,
-    input walk_t                         walk_i,
+    input ery_pkg::slot_t                slot_i,
+    input ery_pkg::walk_t                walk_i,
     input logic [ery_pkg::NODE_CW_W-1:0] ram_rdata
 );
 
@@ -61,9 +59,7 @@ endmodule
 bind ery_node_stage ery_node_stage_sva #(
     .CFG   (CFG),
     .TREE  (TREE),
-    .LEVEL (LEVEL),
-    .slot_t(slot_t),
-    .walk_t(walk_t)
+    .LEVEL (LEVEL)
 ) u_node_stage_sva (
     .clk      (clk),
     .rst_n    (rst_n),
