@@ -1786,21 +1786,30 @@ formal size raises the flop limit of the RAM wrappers, so every array is held in
 model. Each proof is a harness ``dv/formal/<unit>_props.sv`` with its ``<unit>.sby``. The harness
 instantiates the unit, drives its inputs freely within the stated assumptions, and states each property
 as an immediate assertion. It also states the invariants that make the properties inductive, and these
-are proved with them. The proofs are unbounded (the write arbiter by PDR, the others by k-induction
-with the yices or bitwuzla solver, the depth column giving k), except the counter proof that CI runs,
-which is bounded. Reset is applied in the first cycle only. Each harness also has a cover run
-(``<unit>_cover.sby``, 24 or 30 cycles from reset) that must reach a stated scene, such as the last
+are proved with them. The proofs are unbounded (the write arbiter and the fence bound by PDR, the others
+by k-induction with the yices or bitwuzla solver, the depth column giving k), except the counter proof
+that CI runs, which is bounded. The statistics harness reaches into the unit's operation select
+(``u_select``) and read-modify-write (``u_rmw``) submodules for its invariants. Reset is applied in the first cycle only. Each harness also has a cover run
+(``<unit>_cover.sby``, 12 to 52 cycles from reset) that must reach a stated scene, such as the last
 token of a batch leaving the lagging lane after a rollback, so that no proof can pass on assumptions
 that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not PASS, and
 a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts as
 failed.
 
 No proof has found a counterexample in the RTL. The failures met while the harnesses were written were
-induction steps that started from unreachable states, and each was closed by an invariant. One fault
-was planted in a copy of each of the token FIFO (rollback leaves the write pointer), admission (a run of
-reserved slots breaks for maintenance) and statistics (no forwarding of the write in flight), and each
-made its proof fail, the first and last with a counterexample from reset, admission in its induction
-step. These runs were made by hand and are not part of the target.
+induction steps that started from unreachable states, each closed by an invariant, and two faults of
+the harnesses themselves: the completion harness forbade an issue in the cycle in which both write
+channels take the watched write, and the fence harness lacked the parser's rule that only one fence or
+flush is open at a time.
+
+One fault was planted in a copy of each of the token FIFO (rollback leaves the write pointer), admission
+(a run of reserved slots breaks for maintenance), statistics (no forwarding of the write in flight), the
+completion writer (a record written into the buffer entry at the read pointer), a node stage (a key
+right behind another key reads the row of the key ahead) and the leaf stage (the same fault), and each
+made its proof fail, admission in its induction step and the others with a counterexample from reset,
+the node and leaf stages' in bounded runs of four cycles. The fence bound was also run with one cycle
+less (LAT), which fails from reset in 46 cycles, so LAT + 1 is exact. These runs were made by hand and
+are not part of the target.
 
 The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
 checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
@@ -1854,7 +1863,9 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        (``ery_stats_unbounded.sby``, ``make formal FORMAL_LONG=1``) covers saturation and every
        length of run. It passed once in 6.5 minutes (2.6 minutes of solver time) and did not finish
        in 15 minutes in a second run on the same machine under a load of about 37 on eight cores,
-       which is why CI runs the bounded one.
+       which is why CI runs the bounded one. After the unit was split into its select and
+       read-modify-write submodules it passed again, in 9.2 minutes (5.5 minutes of solver time)
+       under a load of about 14, which is still too long for CI.
    * - ``ery_merge``
      - A result credit returns only with an accepted result. The result buffer never overflows and
        never holds more results than the credit count, and the count of keys that the merger has
@@ -1874,9 +1885,48 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
      - Client addresses, data beats and last flags, response ready, the subordinate's ready signals
        and its responses are free. Clients hold valid until taken, and the subordinate answers only
        bursts whose address it took.
+   * - ``ery_cmd_cpl``
+     - Completions are written in ring order. For a symbolic record taken by the buffer, the n-th
+       since reset, the n-th issue writes it: its command id and opcode leave the buffer head into ring
+       entry n modulo the ring size, with the phase of its pass around the ring. No issue passes it
+       over before its turn, and its address and entry stay on the write channels until both are
+       accepted, with nothing else issued until then. Because every issue takes the next turn and the
+       record of that turn, each record taken is written once, never twice, and no later record is
+       written before it.
+     - k = 4
+     - Records, releases, flush counts, read answers, the head index and every AXI ready and response
+       are free. The ring base, ring size and other settings hold still after reset, the size is 256
+       to 65,536 entries, the base is 4 KB aligned and the head lies inside the ring, as the register
+       block ensures. The status written and the flush counts are not checked, nor the credit and
+       ``cpl_accepted`` pulses towards the fetch, nor that a record is eventually written (progress).
+       The buffer has the formal size's 128 entries, so the pointer invariants use its power-of-two
+       depth.
+   * - ``ery_merge_fence``
+     - A fence or flush that reaches the merger input while ``m_res_tready`` stays high from that
+       cycle on is released within LAT + 1 cycles (22 at the formal size), k = 1, because at most
+       LAT + 1 results are ahead of it and one is accepted in every cycle. Its release flag agrees
+       with the merger's open barrier.
+     - PDR
+     - The merger harness of ``ery_merge`` with ``FENCE_CHECK`` set. A second fence or flush does not
+       reach the merger until the open one is released, as the parser guarantees. The bound starts at
+       the merger, so the time a fence waits in the token FIFO and the lane, and the flush's counter
+       read, are not covered, and a stalled output delays the release without bound, as specified.
+   * - ``ery_node_stage``, ``ery_node_stage_last``, ``ery_leaf_stage``
+     - The node and leaf stages read and write their rows in slot order. For a symbolic node row, or a
+       symbolic rule slot of a leaf row, a key whose walk reads it gets the codeword that the last token
+       write or initialization slot ahead of it left there, and nothing of a slot behind it, including
+       a token in the very next slot. With admission's proof, which keeps every key out of a batch, a
+       key's reads in these stages see all of a batch or none of it.
+     - k = 2
+     - Slots, walks and keys are free, tree 0, node levels 1 and 3 (the last). A walk reads only beside
+       a key's own slot, which the RTL assertions ``only_keys_walk`` and ``only_keys_read`` check in
+       simulation, and every row named is inside its table. That the lane's stage taps give each stage
+       the key's own slot, the root stage, the overflow table and the merger's live mask are left out,
+       and so is the decision a stage takes from the codeword it read.
 
 The third part of batch atomicity, that a key's result equals the answer of the tables either before
-every write of a batch or after all of them, is not proved. The harness would follow the lane pipeline
-with a shadow of one row and one slot, and it has not been written. The completion writer's ring order
-and the bound on fence completion are also not proved. The top-level scoreboard checks all of them in
-simulation.
+every write of a batch or after all of them, is proved only in part. Admission's proof keeps every key
+out of a batch in the slot stream, and the node and leaf stage proofs show that those stages apply the
+slot stream in order. The root stage, the overflow table and the live mask have no such proof, nor has
+the alignment of each stage's walk with its own slot, which needs a harness over ``ery_lane``. The
+top-level scoreboard checks the whole property in simulation.
