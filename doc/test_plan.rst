@@ -1780,21 +1780,21 @@ The Murphi models of the token protocol, the statistics pipeline and the overflo
 under Protocol models. ``make model`` runs them.
 
 ``make formal`` proves the properties below with SymbiYosys at the formal size (``SIZE=2``): two trees
-of depth three, two leaf rows, four flows, one overflow entry, a largest batch of two tokens, a mask FIFO
-of two and a token FIFO of six, so that two batches, a fence and a flush fit in it together. The
+of depth three, two leaf rows, four flows, one overflow entry, a largest batch of two tokens, a mask
+FIFO of two and a token FIFO of six, so that two batches, a fence and a flush fit in it together. The
 formal size raises the flop limit of the RAM wrappers, so every array is held in the wrappers' flop
 model. Each proof is a harness ``dv/formal/<unit>_props.sv`` with its ``<unit>.sby``. The harness
 instantiates the unit, drives its inputs freely within the stated assumptions, and states each property
 as an immediate assertion. It also states the invariants that make the properties inductive, and these
-are proved with them. The proofs are unbounded (the write arbiter and the fence bound by PDR, the others
-by k-induction with the yices or bitwuzla solver, the depth column giving k), except the counter proof
-that CI runs, which is bounded. The statistics harness reaches into the unit's operation select
-(``u_select``) and read-modify-write (``u_rmw``) submodules for its invariants. Reset is applied in the first cycle only. Each harness also has a cover run
-(``<unit>_cover.sby``, 12 to 52 cycles from reset) that must reach a stated scene, such as the last
-token of a batch leaving the lagging lane after a rollback, so that no proof can pass on assumptions
-that leave no run. ``dv/formal/summary.py`` fails the target on any proof whose status is not PASS, and
-a proof that does not build, times out (``FORMAL_WALL_S``, 900 seconds) or is undecided counts as
-failed.
+are proved with them. The proofs are unbounded (the write arbiter, the fence bound and the lane by PDR,
+the others by k-induction with the yices or bitwuzla solver, the depth column giving k), except the
+counter proof that CI runs, which is bounded. The statistics harness reaches into the unit's operation
+select (``u_select``) and read-modify-write (``u_rmw``) submodules for its invariants. Reset is applied
+in the first cycle only. Each harness also has a cover run (``<unit>_cover.sby``, 12 to 52 cycles from
+reset) that must reach a stated scene, such as the last token of a batch leaving the lagging lane after
+a rollback, so that no proof can pass on assumptions that leave no run. ``dv/formal/summary.py`` fails
+the target on any proof whose status is not PASS, and a proof that does not build, times out
+(``FORMAL_WALL_S``, 900 seconds) or is undecided counts as failed.
 
 No proof has found a counterexample in the RTL. The failures met while the harnesses were written were
 induction steps that started from unreachable states, each closed by an invariant, and two faults of
@@ -1805,11 +1805,12 @@ flush is open at a time.
 One fault was planted in a copy of each of the token FIFO (rollback leaves the write pointer), admission
 (a run of reserved slots breaks for maintenance), statistics (no forwarding of the write in flight), the
 completion writer (a record written into the buffer entry at the read pointer), a node stage (a key
-right behind another key reads the row of the key ahead) and the leaf stage (the same fault), and each
-made its proof fail, admission in its induction step and the others with a counterexample from reset,
-the node and leaf stages' in bounded runs of four cycles. The fence bound was also run with one cycle
-less (LAT), which fails from reset in 46 cycles, so LAT + 1 is exact. These runs were made by hand and
-are not part of the target.
+right behind another key reads the row of the key ahead), the leaf stage (the same fault) and the lane
+(the second node level's slot tap one cycle late), and each made its proof fail, admission in its
+induction step and the others with a counterexample from reset, the node and leaf stages' in bounded
+runs of four cycles and the lane's in seven. The fence bound was also run with one cycle less (LAT),
+which fails from reset in 46 cycles, so LAT + 1 is exact. These runs were made by hand and are not part
+of the target.
 
 The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
 checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
@@ -1919,14 +1920,25 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        key's reads in these stages see all of a batch or none of it.
      - k = 2
      - Slots, walks and keys are free, tree 0, node levels 1 and 3 (the last). A walk reads only beside
-       a key's own slot, which the RTL assertions ``only_keys_walk`` and ``only_keys_read`` check in
-       simulation, and every row named is inside its table. That the lane's stage taps give each stage
-       the key's own slot, the root stage, the overflow table and the merger's live mask are left out,
-       and so is the decision a stage takes from the codeword it read.
+       a key's own slot, which the ``ery_lane`` proof shows, and every row named is inside its table.
+       The root stage, the overflow table, the merger's live mask and the decision a stage takes from
+       the codeword it read are left out.
+   * - ``ery_lane``
+     - Every node and leaf stage of both trees reads for a key only in the cycle in which its own slot
+       tap holds a key slot. The slot stream is free, so a walk running a cycle ahead of or behind its
+       key would meet a slot of another kind, and the proof therefore shows that each stage's read is
+       aligned with the key's own place in the slot stream. The RTL assertions ``only_keys_walk`` and
+       ``only_keys_read`` are the simulation form.
+     - PDR
+     - The slot stream and every other input are free. The unit's own assertions, which expect
+       admission's credit and slot rules, are removed, and the memories are cut (their read data is
+       free), because the alignment does not depend on them. The key field each stage compares, the
+       root stage, the overflow table and the merger are left out.
 
 The third part of batch atomicity, that a key's result equals the answer of the tables either before
-every write of a batch or after all of them, is proved only in part. Admission's proof keeps every key
-out of a batch in the slot stream, and the node and leaf stage proofs show that those stages apply the
-slot stream in order. The root stage, the overflow table and the live mask have no such proof, nor has
-the alignment of each stage's walk with its own slot, which needs a harness over ``ery_lane``. The
+every write of a batch or after all of them, is proved for the node and leaf tables in three steps.
+Admission's proof keeps every key out of a batch in the slot stream, the lane proof shows that each
+stage reads for a key beside the key's own slot, and the stage proofs show that such a read sees every
+write of the slots ahead of it and none behind it, so it sees all of a batch or none of it. The root
+node register, the overflow table and the merger's live mask are not covered by a proof, and the
 top-level scoreboard checks the whole property in simulation.
