@@ -1804,11 +1804,11 @@ flush is open at a time.
 
 One fault was planted in a copy of each of the token FIFO (rollback leaves the write pointer), admission
 (a run of reserved slots breaks for maintenance), statistics (no forwarding of the write in flight), the
-completion writer (a record written into the buffer entry at the read pointer), a node stage (a key
-right behind another key reads the row of the key ahead), the leaf stage (the same fault) and the lane
-(the second node level's slot tap one cycle late), and each made its proof fail, admission in its
-induction step and the others with a counterexample from reset, the node and leaf stages' in bounded
-runs of four cycles and the lane's in seven. The fence bound was also run with one cycle less (LAT),
+completion writer (a record written into the buffer entry at the read pointer), the root stage (a key
+takes the node fields one cycle late), a node stage (a key right behind another key reads the row of the
+key ahead), the leaf stage (the same fault) and the lane (the second node level's slot tap one cycle
+late), and each made its proof fail, admission in its induction step and the others with a
+counterexample from reset, the stages' in bounded runs of two to four cycles and the lane's in seven. The fence bound was also run with one cycle less (LAT),
 which fails from reset in 46 cycles, so LAT + 1 is exact. These runs were made by hand and are not part
 of the target.
 
@@ -1912,17 +1912,17 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        reach the merger until the open one is released, as the parser guarantees. The bound starts at
        the merger, so the time a fence waits in the token FIFO and the lane, and the flush's counter
        read, are not covered, and a stalled output delays the release without bound, as specified.
-   * - ``ery_node_stage``, ``ery_node_stage_last``, ``ery_leaf_stage``
-     - The node and leaf stages read and write their rows in slot order. For a symbolic node row, or a
-       symbolic rule slot of a leaf row, a key whose walk reads it gets the codeword that the last token
-       write or initialization slot ahead of it left there, and nothing of a slot behind it, including
-       a token in the very next slot. With admission's proof, which keeps every key out of a batch, a
-       key's reads in these stages see all of a batch or none of it.
+   * - ``ery_root_stage``, ``ery_node_stage``, ``ery_node_stage_last``, ``ery_leaf_stage``
+     - The tree stages read and write their rows in slot order. For the root node, a symbolic node
+       row, or a symbolic rule slot of a leaf row, a key that reads it gets the codeword that the last
+       token write or initialization slot ahead of it left there, and nothing of a slot behind it,
+       including a token in the very next slot. The root is checked on the fields its key takes (kind,
+       threshold and child), the other stages on the codeword read.
      - k = 2
      - Slots, walks and keys are free, tree 0, node levels 1 and 3 (the last). A walk reads only beside
        a key's own slot, which the ``ery_lane`` proof shows, and every row named is inside its table.
-       The root stage, the overflow table, the merger's live mask and the decision a stage takes from
-       the codeword it read are left out.
+       The overflow table, the merger's live mask and the decision a stage takes from the codeword it
+       read are left out.
    * - ``ery_lane``
      - Every node and leaf stage of both trees reads for a key only in the cycle in which its own slot
        tap holds a key slot. The slot stream is free, so a walk running a cycle ahead of or behind its
@@ -1936,9 +1936,9 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        root stage, the overflow table and the merger are left out.
 
 The third part of batch atomicity, that a key's result equals the answer of the tables either before
-every write of a batch or after all of them, is proved for the node and leaf tables in three steps.
-Admission's proof keeps every key out of a batch in the slot stream, the lane proof shows that each
-stage reads for a key beside the key's own slot, and the stage proofs show that such a read sees every
-write of the slots ahead of it and none behind it, so it sees all of a batch or none of it. The root
-node register, the overflow table and the merger's live mask are not covered by a proof, and the
-top-level scoreboard checks the whole property in simulation.
+every write of a batch or after all of them, is proved for the tree tables in three steps. Admission's
+proof keeps every key out of a batch in the slot stream, the lane proof shows that each node and leaf
+stage reads for a key beside the key's own slot (the root reads in the key's own slot by its decode),
+and the stage proofs show that such a read sees every write of the slots ahead of it and none behind it,
+so it sees all of a batch or none of it. The overflow table and the merger's live mask are not covered
+by a proof, and the top-level scoreboard checks the whole property in simulation.

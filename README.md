@@ -74,7 +74,7 @@ This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the 
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
 of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity at
-admission and in the node and leaf tables, lane order, the result credits at admission and
+admission and in the tree tables, lane order, the result credits at admission and
 merger, the flow counter invariant, the write arbiter's order, the completion writer's ring order and a
 bound on fence release at the merger with SymbiYosys at the formal size (`SIZE=2`), as listed in
 `doc/test_plan.rst`.
@@ -112,7 +112,7 @@ of `make formal`, and holds every array in flops. The `top_full`, `stats_full`,
 | The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 11 proofs and 10 cover runs PASS in 61 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 
 The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
@@ -129,9 +129,8 @@ layout has been run.
   starts with a full credit can fall below seven in eight.
 - The full-size synthesis meets 575 MHz by the estimate alone. No layout and no `make pnr` have been
   run.
-- The coverage target does not exist yet. The formal target proves that a key's node and leaf reads
-  see all of a batch or none of it, but not the same for the root node register, the overflow table or
-  the live mask. Fence release is bounded at the merger only, not from the command to its completion.
+- The coverage target does not exist yet. The formal target proves that a key's reads of the tree
+  tables see all of a batch or none of it, but not the same for the overflow table or the live mask. Fence release is bounded at the merger only, not from the command to its completion.
   Simulation checks both.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
