@@ -73,9 +73,11 @@ make lint elab test coverage formal mutants
 This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
 `elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
 `test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
-of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity,
-lane order, the result credits at admission and merger, the flow counter invariant and the write
-arbiter's order with SymbiYosys at the formal size (`SIZE=2`), as listed in `doc/test_plan.rst`.
+of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity at
+admission and in the tree tables, lane order, the result credits at admission and
+merger, the flow counter invariant, the write arbiter's order, the completion writer's ring order and a
+bound on fence release at the merger with SymbiYosys at the formal size (`SIZE=2`), as listed in
+`doc/test_plan.rst`.
 `SIM=verilator` runs the same suites on Verilator.
 
 `coverage` runs every suite of `dv/sim.mk` again on Verilator with line and branch coverage of `rtl/`,
@@ -129,7 +131,7 @@ full size.
 | The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 5 proofs and 5 cover runs PASS in 90 s with 2 jobs; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed once in 6.5 minutes | `make formal` |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.1 % of lines (680 of 700) and 99.5 % of branches (988 of 993) over 26 of the 28 suites (all but `top_full` and `regs_full`), every cover point bin hit, not yet over every suite (see known issues) | `make coverage-<suite>` for each suite, then `dv/coverage/report.py` as `make coverage` runs it |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
@@ -161,9 +163,9 @@ syndrome check of every overflow entry on the lookup path accounts for about 270
 - `Table1Test` has not been run on the synthesized netlist (`make gls`, `gls-table1`). The netlist
   simulates at about 3.4 ns of simulated time per second and needs 7 to 9 GB, so the test would take
   hours. The reset check (`gls-reset`) passes on the netlist.
-- The formal target does not prove that a key's result matches
-  the tables from before or after a whole batch, the completion writer's ring order or a bound on
-  fence completion; simulation checks them.
+- The formal target proves that a key's reads of the tree tables see all of a batch or none of it,
+  but not the same for the overflow table or the live mask. Fence release is bounded at the merger
+  only, not from the command to its completion. Simulation checks both.
 - `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
   at. The `top` suite and the mutant runs take most of it.
 - `make coverage` has not yet finished a run over every suite. On a shared machine the Verilator build
