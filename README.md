@@ -70,35 +70,26 @@ register header `include/ery_pce_regs.h`.
 make lint elab test coverage formal mutants
 ```
 
-This is the command that `.ci/run` runs. `lint` runs Verilator and slang on the top at both sizes,
-`elab` checks the whole design for latches, loops and undriven or multiply driven nets in synthesis,
-`test` runs the cocotb suites of `dv/sim.mk` on the team's simulator and `mutants` runs the mutant rows
-of `dv/mutants/mutants.tsv` whose suites are listed in the `Makefile`. `formal` proves batch atomicity at
-admission and in the tree tables, lane order, the result credits at admission and
-merger, the flow counter invariant, the write arbiter's order, the completion writer's ring order and a
-bound on fence release at the merger with SymbiYosys at the formal size (`SIZE=2`), as listed in
-`doc/test_plan.rst`.
-`SIM=verilator` runs the same suites on Verilator.
+This is the command that `.ci/run` runs.
 
-`coverage` runs every suite of `dv/sim.mk` again on Verilator with line and branch coverage of `rtl/`,
-merges the data of all runs and fails below 90 % of the lines or of the branches. It prints the figures
-of each RTL file beside the total and lists the unhit lines and branches in `build/coverage/holes.txt`.
-It also merges the cover points of the top-level suites and fails on any bin that is neither hit nor
-excluded with a reason. The exclusions and their reasons are in `dv/coverage/exclusions.tsv`, and
-`doc/test_plan.rst` gives the rules. Verilator builds each toplevel once per size, and every suite of that
-build shares it, in `coverage` as in `make test SIM=verilator`. The tests of `dv/tests/test_top.py` run
-as four suites side by side (`top_1` to `top_4`, each a list of test classes in `dv/sim.mk`), and
-`make test TESTS=top` still runs them in one process. `TEST_JOBS` sets the number of suites that run at
-once (all cores unless given).
+| Target | What it runs |
+| --- | --- |
+| `lint` | Verilator `-Wall` and slang on the top at the full and reduced sizes |
+| `elab` | the synthesis front end on the whole design, which refuses latches, loops and undriven or multiply driven nets |
+| `test` | every cocotb suite of `dv/sim.mk` on the team's simulator, with the concurrent assertions and the bind files of `dv/formal` on. The tests of `dv/tests/test_top.py` run as four suites side by side (`top_1` to `top_4`), and `make test TESTS=top` runs them in one process |
+| `coverage` | the same suites again on Verilator with line and branch coverage of `rtl/`, all but the two full-size top-level suites (`top_full`, `regs_full`), whose Verilator model takes far longer to compile than every other run together. It merges the data, prints the figures of each RTL file beside the total, writes the unhit lines and branches to `build/coverage/holes.txt`, and fails below 90 % of lines or of branches. It also merges the cover points of the top-level suites and fails on a bin that is neither hit nor excluded with a reason. The exclusions are in `dv/coverage/exclusions.tsv` |
+| `formal` | the SymbiYosys proofs of `dv/formal` at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile` |
 
- `make model` runs the three Murphi protocol models
-outside CI, and `make synth` synthesizes the full-size top. `make pnr` synthesizes and lays out the
-reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
+`SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. `TEST_JOBS`
+sets the number of suites that run at once (all cores unless given). Outside CI, `make model` runs the
+three Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` synthesizes and
+lays out the reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
 `pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack.
 `make pnr-equiv` proves the routed netlist equal to the RTL, and `make gls` runs one top-level test and
 a reset check from unknown values on the synthesized netlist. The tools behind each target, the
-simulator that `make test` uses by
-default, their versions and the scripts are in `tools/` (see `tools/README.rst`).
+simulator that `make test` uses by default, their versions and the scripts are in `tools/` (see
+`tools/README.rst`).
 
 ## Configurations
 
