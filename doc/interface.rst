@@ -474,10 +474,10 @@ lets admission take as many keys as a window that also spans the burst lends to 
 of 297.6 Mpps is 0.518 keys a cycle at 575 MHz. Bursts of 100 cycles with gaps of 93 cycles offer it,
 and at N = 8 they need 30 keys of room at reduced size (B = 16) and 78 at full size (B = 64).
 
-A statistics request takes an opportunity within 4·M ticks, because it can see two opportunities of the
-other parity go by and yield one of its own to an overdue scrub. Its slot then follows within B + 1
-cycles, the longest wait for a slot of its parity outside a batch, and an opportunity that comes while
-an earlier one's slot is still owed leaves its credit to the tokens.
+An opportunity that comes while an earlier opportunity's slot is still owed leaves its credit to the
+tokens. A statistics request gets its slot within 4·M·(N + 1) + B + 8 cycles, because it can see two
+opportunities of the other parity go by and yield one of its own to an overdue scrub, and its slot then
+waits for the next slot of its parity outside a batch.
 
 Lookup
 ------
