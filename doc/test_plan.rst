@@ -1924,7 +1924,8 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        that batch, so no key, scrub or bubble enters in between. Every popped token enters the lane.
        The result credit count plus the results in flight always equals the loop length, so it never
        goes below zero or above the loop, and a key never takes a credit that is not there.
-     - k = 4
+     - k = 8, since the owed maintenance slot keeps its owner for a few cycles, which k = 4 does not
+       cover
      - Keys, result credit returns, token and maintenance shares, scrub and statistics gap requests
        and the token FIFO's head are free. The head follows the FIFO's proved behaviour: the rest of
        a batch waits at the head, only the first token carries the length, and a head stays until

@@ -72,7 +72,7 @@ class AdmitBench:
             dut.tok_valid.value = int(self.tokens)
             dut.tok_tag.value = self.cycle & 0xFF
             # only the head token of a batch carries its length
-            dut.tok_batch_len.value = 1 if self.batch_popped else self.batch_len
+            dut.tok_batch_len.value = 0 if self.batch_popped else self.batch_len
             dut.scrub_valid.value = int(self.scrub)
             dut.scrub_urgent.value = int(self.scrub_urgent)
             dut.scrub_write.value = self.scrub_write
