@@ -56,7 +56,9 @@ filelist:
 LINT_DIR := $(BUILD)/lint
 LINT_RUNS := $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size))
 
-lint: $(LINT_RUNS)
+# the runs are independent, and the full-size Verilator run alone takes minutes
+lint: filelist
+	@$(MAKE) --no-print-directory -j $(words $(LINT_RUNS)) $(LINT_RUNS)
 	@echo "lint: clean at SIZE $(SIZES)"
 
 $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: filelist
