@@ -22,7 +22,8 @@ ELAB_RUNS := $(addprefix elab-,$(SIZES))
 ELAB_OPTIONS := --rules chip --no-latches --portable \
   $(MACRO_MODELS:%=--ours %) $(MACRO_NAMES:%=--blackbox %)
 
-elab: $(ELAB_RUNS)
+elab: filelist
+	@$(MAKE) --no-print-directory -j $(words $(ELAB_RUNS)) $(ELAB_RUNS)
 	@echo "elab: clean at SIZE $(SIZES)"
 
 $(ELAB_RUNS): elab-%: filelist
