@@ -129,24 +129,21 @@ full size.
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
 | Layout, reduced top (SIZE 1) whole, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: no run has reached routing; core 461,256 um2 at 40% utilization; worst setup slack -239 ps at WC after placement (13 endpoints), -460 ps after the clock tree and the first repair pass (233 endpoints), all on the synchronized reset net; 41 minutes to the end of placement on a loaded machine | `make pnr` |
 
-The synthesis figure comes from the tool's estimate of wires, clock tree and port buffers. The same run
-reports -817 ps before any buffering repair, on wide nets that layout buffers. The worst estimated path
-runs inside a lane's scrubber, from the corrected data register into the re-encoded codeword. The full
-syndrome check of every overflow entry on the lookup path accounts for about 270,000 of the cells.
+The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
+full-size run reports -817 ps before any buffering repair, on wide nets that layout buffers. Its worst
+estimated path runs inside a lane's scrubber, from the corrected data register into the re-encoded
+codeword. The full syndrome check of every overflow entry on the lookup path accounts for about
+270,000 of the cells. `make synth` was last run before the write-response error handling, the unit
+splits and the fixes in admission, the scrubber and the error log, and has not been run since.
 
 ## Known issues
 
-- Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
-  most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
-  least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
-  starts with a full credit can fall below seven in eight.
-- The full-size synthesis meets 575 MHz by the estimate alone.
-- `make pnr` fails timing on the synchronized reset. `rst_n_sync` clears about 10,700 registers
-  across the whole die and gates the handshake outputs, and the layout buffers it as a chain of some
-  50 buffers, so recovery checks and the gated outputs miss the clock by up to 460 ps at WC after the
-  first repair. The fix belongs in the RTL: a registered copy of the reset per unit, or a reset
-  distribution that takes more than one cycle, and outputs gated by a local register. No run has
-  reached routing, so routing, DRC and the fast corner are unmeasured.
+- `make pnr` fails timing on the synchronized reset. `rst_n_sync` clears about 10,700 registers across
+  the whole die and gates the handshake outputs, and the layout buffers it as a chain of some 50
+  buffers, so recovery checks and the gated outputs miss the clock by up to 460 ps at WC after the
+  first repair (two placement settings were tried). The fix belongs in the RTL: a registered copy of the
+  reset per unit and outputs gated by a local register. No run has reached routing, so routing, DRC
+  and the fast corner are unmeasured, and this is not yet a release.
 - The routed netlist has not been checked for equivalence, because no layout has finished. The check
   (`make pnr-equiv`) runs with the equivalence checker's guard against pulses on clears turned off,
   which the reset synchronizer cannot meet (see `tools/README.rst`). A check of the synthesized
@@ -154,37 +151,48 @@ syndrome check of every overflow entry on the lookup path accounts for about 270
 - `Table1Test` has not been run on the synthesized netlist (`make gls`, `gls-table1`). The netlist
   simulates at about 3.4 ns of simulated time per second and needs 7 to 9 GB, so the test would take
   hours. The reset check (`gls-reset`) passes on the netlist.
-- The formal target proves that a key's reads of the tree tables see all of a batch or none of it,
-  but not the same for the overflow table or the live mask. Fence release is bounded at the merger
-  only, not from the command to its completion. Simulation checks both.
-- `.ci/run` took 12 minutes 41 seconds on a clean clone on eight cores, over the ten minutes that CI aims
-  at. The `top` suite and the mutant runs take most of it.
-- `make coverage` has not yet finished a run over every suite. On a shared machine the Verilator build
-  of the full-size top, which `top_full` and `regs_full` need, had not finished verilating after an hour.
-  The other 26 suites, run with the target's own rules and checked by its script, pass every check: 97.1 %
-  of lines, 99.5 % of branches and all 57 cover point bins hit or excluded with a reason.
-- Of the 25 unhit lines and branches left, 23 are `case` and `if` arms that return from a function
+- Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
+  most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
+  least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
+  starts with a full credit can fall below seven in eight.
+- The formal target proves that a key's reads of the tree tables see all of a batch or none of it, but
+  not the same for the overflow table or the live mask. Fence release is bounded at the merger only,
+  not from the command to its completion. The counter proof that CI runs is bounded at 20 cycles; its
+  unbounded form (`FORMAL_LONG=1`) passed in 6.5 and 9.2 minutes, too long for CI. Simulation checks
+  all of these.
+- `make coverage` leaves out `top_full` and `regs_full`, whose Verilator model of the full-size top had
+  not finished compiling after an hour on a shared machine. The reduced top runs the same RTL at smaller
+  parameters.
+- Of the unhit lines and branches, most are `case` and `if` arms that return from a function
   (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
-  example showed. The other two are the arms at which the scrubber's 32-bit elapsed and waiting times
-  stop at their largest value, which no test reaches in simulation time.
-- `.ci/run` has not been timed since the `top` suite was split. `make test` with `TEST_JOBS=4`, on eight
-  cores shared with other jobs (load 30 to 40), ran `top_3` in 23.6 minutes, `top_2` in 28.0 and `top_4`
-  in 30.2, and `top_1` (`StampWrapTest` alone) had not finished after 53 minutes when the run was
-  stopped. `StampWrapTest` is one test, so it sets the floor of `make test` and of `make coverage`. The
-  Verilator build of the reduced top for `make coverage` took about an hour under the same load
-  (verilation, then the C++ compile at -O1 on four jobs), and the suites on it ran about as long as on
-  the team's simulator. Neither target has been timed whole, on a quiet machine or on two cores.
+  example showed. Two more are the arms at which the scrubber's 32-bit elapsed and waiting times stop at
+  their largest value, which no test reaches in simulation time.
+- CI time: `.ci/run` has not been timed in one piece since `coverage` and `formal` joined it, and it is
+  expected to take well over the half hour that CI aims at on eight cores. On a quiet machine with eight
+  cores, `lint` and `elab` took 9.5 minutes one after the other (the Verilator lint of the full-size top
+  alone 6.5 minutes, and the two now run side by side), and `test` 15 minutes, set by `StampWrapTest`
+  in `top_1`. `mutants` took 19.6 minutes with three jobs beside other runs, and `formal` about a minute.
+  On two cores the run may pass the two hours of CI's limit.
+- A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
+  holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
+  after it is accepted and holds a new entry only from three cycles after its event arrived. The unit
+  tests `pop_in_arrival_cycle` and `pop_one_cycle_after_arrival` (`err_log`) show it and are marked as
+  expected failures.
+- The testbench's host knows which ring writes it failed, so it does not follow the host's rules for
+  telling a failed entry by its phase (design review row 36).
+- The scrubber's two-level event search has not been through synthesis since it replaced the one-cycle
+  search over every pending bit.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
-  54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived with
-  its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first two
-  cycles after reset could see, and the statistics unit takes no operation before its counter
+  54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
+  with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
+  two cycles after reset could see, and the statistics unit takes no operation before its counter
   initialization ends, so the unit test of an operation in the first cycle that takes one
   (`first_cycle_after_reset`) does not kill it. The proofs at the top level (M46, M52) ran with the
   checker's guard against pulses on clocks and resets turned off, and those through the overflow and
   read-back wrappers (M64, M65) from a free power-up state.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
-  propagation is not checked.
+  propagation is not checked in them. The reset check on the synthesized netlist starts from X.
 - Error injection covers node, rule-slot and overflow writes. Counter rows cannot be reached by a
   command, so the counter error tests plant their errors through the memory models, and the test of a
   third upset on an overflow entry marked bad plants it through the unit testbench.
@@ -200,10 +208,6 @@ syndrome check of every overflow entry on the lookup path accounts for about 270
 - The completion buffer (128 x 31 bits) sits in flops inside the completion writer rather than behind
   the RAM wrapper, and so does the record writer's queue of the flows of sent export records (128 x 16
   bits). Each is under the wrapper's flop limit of 4,096 bits.
+- `rtl/ery_regs.sv` (about 640 lines) is past the 600 lines at which a unit is normally split.
 - The overflow protocol model checks three commands per run. Four commands also pass but take about
   four minutes, so the shipped size stays at three.
-- A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
-  holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
-  after it is accepted and holds a new entry only from three cycles after its event arrived. The unit
-  tests `pop_in_arrival_cycle` and `pop_one_cycle_after_arrival` (`err_log`) show it and are marked as
-  expected failures.
