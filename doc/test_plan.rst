@@ -1813,7 +1813,9 @@ Code coverage
 -------------
 
 ``make coverage`` measures line and branch coverage of the RTL in ``rtl/`` with Verilator. Every suite
-of ``dv/sim.mk`` runs on a Verilator build with line coverage on, which also counts branches. Verilator
+of ``dv/sim.mk`` but ``top_full`` and ``regs_full`` runs on a Verilator build with line coverage on, which
+also counts branches. Those two are left out because the Verilator model of the full-size top had not
+finished compiling after an hour, and the reduced top runs the same RTL at smaller parameters. Verilator
 marks each point with its type, ``line`` for a block of statements and ``branch`` for each arm of an
 ``if`` or a conditional operator, and ``dv/coverage/report.py`` keeps the two apart. A source line counts
 as covered when every line point on it was hit. The testbench wrappers in ``dv/unit`` and the memory
