@@ -123,7 +123,7 @@ full size.
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
-| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.1 % of lines (680 of 700) and 99.5 % of branches (988 of 993) over 26 of the 28 suites (all but `top_full` and `regs_full`), every cover point bin hit, not yet over every suite (see known issues) | `make coverage-<suite>` for each suite, then `dv/coverage/report.py` as `make coverage` runs it |
+| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
@@ -163,7 +163,7 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
 - `make coverage` leaves out `top_full` and `regs_full`, whose Verilator model of the full-size top had
   not finished compiling after an hour on a shared machine. The reduced top runs the same RTL at smaller
   parameters.
-- Of the unhit lines and branches, most are `case` and `if` arms that return from a function
+- Of the 25 unhit lines and branches, most are `case` and `if` arms that return from a function
   (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
   example showed. Two more are the arms at which the scrubber's 32-bit elapsed and waiting times stop at
@@ -172,7 +172,8 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   expected to take well over the half hour that CI aims at on eight cores. On a quiet machine with eight
   cores, `lint` and `elab` took 9.5 minutes one after the other (the Verilator lint of the full-size top
   alone 6.5 minutes, and the two now run side by side), and `test` 15 minutes, set by `StampWrapTest`
-  in `top_1`. `mutants` took 19.6 minutes with three jobs beside other runs, and `formal` about a minute.
+  in `top_1`. `coverage` took 41.5 minutes with five jobs and `mutants` 19.6 minutes with three jobs,
+  the two side by side, and `formal` about a minute.
   On two cores the run may pass the two hours of CI's limit.
 - A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
   holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
