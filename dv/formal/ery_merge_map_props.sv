@@ -88,9 +88,9 @@ module ery_merge_map_props #(
   end
 
   // live mask as the tree-map tokens wrote it, in slot order, from every tree but the spare
-  ery_pkg::token_t        token;
-  logic                   map_write;
-  logic [MAX_TREES_C-1:0] shadow_q;
+  ery_pkg::token_t                   token;
+  logic                              map_write;
+  logic            [MAX_TREES_C-1:0] shadow_q;
 
   assign token = ery_pkg::slot_token(slot_i);
   assign map_write = slot_i.kind == ery_pkg::SLOT_TOKEN && token.op == ery_pkg::TOK_MAP_WR;
@@ -104,13 +104,13 @@ module ery_merge_map_props #(
   end
 
   // the key's result by the classification of the specification, with the shadow mask
-  logic [TREES-1:0]         live;
-  logic                     tree_error;
-  logic                     conflict;
-  logic                     any_hit;
-  logic [FLOW_W-1:0]        hit_flow;
-  ery_pkg::res_status_e     expect_status;
-  ery_pkg::res_cause_e      expect_cause;
+  logic                 [ TREES-1:0] live;
+  logic                              tree_error;
+  logic                              conflict;
+  logic                              any_hit;
+  logic                 [FLOW_W-1:0] hit_flow;
+  ery_pkg::res_status_e              expect_status;
+  ery_pkg::res_cause_e               expect_cause;
 
   assign live = shadow_q[TREES-1:0];
 
@@ -151,9 +151,9 @@ module ery_merge_map_props #(
 
   // expected results ride beside the merger stages
   logic                 [MERGE_STAGES-1:0] key_q;
-  ery_pkg::res_status_e                    status_q [MERGE_STAGES];
-  ery_pkg::res_cause_e                     cause_q  [MERGE_STAGES];
-  logic                 [    FLOW_W-1:0]   flow_q   [MERGE_STAGES];
+  ery_pkg::res_status_e                    status_q[MERGE_STAGES];
+  ery_pkg::res_cause_e                     cause_q [MERGE_STAGES];
+  logic                 [      FLOW_W-1:0] flow_q  [MERGE_STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,7 +186,8 @@ module ery_merge_map_props #(
   always_comb begin
     if (rst_n) begin
       key_after_swap : cover (swap_matters);
-      spare_hit_counted : cover (key_q[MERGE_STAGES-1] && events_o.hit
+      spare_hit_counted :
+      cover (key_q[MERGE_STAGES-1] && events_o.hit
           && status_q[MERGE_STAGES-1] == ery_pkg::RES_HIT && !live_mask_o[0]);
     end
   end

@@ -1,16 +1,16 @@
 module ery_merge_map_sva #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input ery_pkg::slot_t                                    slot_i,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input ery_pkg::slot_t                                   slot_i,
     input ery_pkg::tree_res_t    [           CFG.trees-1:0] tree_res_i,
-    input ery_pkg::tree_res_t                                ovf_res_i,
+    input ery_pkg::tree_res_t                               ovf_res_i,
     input logic                  [ery_pkg::MAX_TREES_C-1:0] live_mask_o,
-    input ery_pkg::lane_events_t                             events_o,
-    input ery_pkg::stats_op_t                                stats_op_o,
-    input logic                                              format_valid_q,
-    input ery_pkg::result_t                                  format_result_q
+    input ery_pkg::lane_events_t                            events_o,
+    input ery_pkg::stats_op_t                               stats_op_o,
+    input logic                                             format_valid_q,
+    input ery_pkg::result_t                                 format_result_q
 );
 
   localparam int unsigned TREES = CFG.trees;
@@ -21,9 +21,9 @@ module ery_merge_map_sva #(
   localparam int unsigned MERGE_STAGES = 3;
 
   // live mask as the tree-map tokens wrote it, in slot order, from every tree but the spare
-  ery_pkg::token_t        token;
-  logic                   map_write;
-  logic [MAX_TREES_C-1:0] shadow_q;
+  ery_pkg::token_t                   token;
+  logic                              map_write;
+  logic            [MAX_TREES_C-1:0] shadow_q;
 
   assign token = ery_pkg::slot_token(slot_i);
   assign map_write = slot_i.kind == ery_pkg::SLOT_TOKEN && token.op == ery_pkg::TOK_MAP_WR;
@@ -37,13 +37,13 @@ module ery_merge_map_sva #(
   end
 
   // the key's result by the classification of the specification, with the shadow mask
-  logic [TREES-1:0]     live;
-  logic                 tree_error;
-  logic                 conflict;
-  logic                 any_hit;
-  logic [FLOW_W-1:0]    hit_flow;
-  ery_pkg::res_status_e expect_status;
-  ery_pkg::res_cause_e  expect_cause;
+  logic                 [ TREES-1:0] live;
+  logic                              tree_error;
+  logic                              conflict;
+  logic                              any_hit;
+  logic                 [FLOW_W-1:0] hit_flow;
+  ery_pkg::res_status_e              expect_status;
+  ery_pkg::res_cause_e               expect_cause;
 
   assign live = shadow_q[TREES-1:0];
 
@@ -84,9 +84,9 @@ module ery_merge_map_sva #(
 
   // expected results ride beside the merger stages
   logic                 [MERGE_STAGES-1:0] key_q;
-  ery_pkg::res_status_e                    status_q [MERGE_STAGES];
-  ery_pkg::res_cause_e                     cause_q  [MERGE_STAGES];
-  logic                 [    FLOW_W-1:0]   flow_q   [MERGE_STAGES];
+  ery_pkg::res_status_e                    status_q[MERGE_STAGES];
+  ery_pkg::res_cause_e                     cause_q [MERGE_STAGES];
+  logic                 [      FLOW_W-1:0] flow_q  [MERGE_STAGES];
   ery_pkg::res_status_e                    status;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,12 +17,12 @@ module ery_overflow_props #(
   localparam int unsigned CW_W = ery_pkg::OVF_CW_W;
   localparam int unsigned TOKEN_PART_W = ery_pkg::OVF_TOKEN_W;
 
-  ery_pkg::slot_t       slot_q;
-  logic                 mask_pop;
-  ery_pkg::tree_res_t   res_o;
-  logic                 read_valid;
-  ery_pkg::ovf_read_t   read_o;
-  ery_pkg::ovf_check_t  check_o;
+  ery_pkg::slot_t      slot_q;
+  logic                mask_pop;
+  ery_pkg::tree_res_t  res_o;
+  logic                read_valid;
+  ery_pkg::ovf_read_t  read_o;
+  ery_pkg::ovf_check_t check_o;
 
   ery_overflow #(
       .CFG         (CFG),
@@ -81,14 +81,14 @@ module ery_overflow_props #(
   end
 
   // every entry as the slots wrote it, in slot order, with the mask half taken at admission
-  ery_pkg::token_t   token;
-  ery_pkg::key_t     key;
-  logic [ROW_W-1:0]  init_row;
-  logic              ovf_write;
-  logic              is_key;
-  logic [KEY_W-1:0]  mask_taken_q;
-  logic [CW_W-1:0]   shadow_q      [ENTRIES];
-  logic [ENTRIES-1:0] shadow_valid_q;
+  ery_pkg::token_t               token;
+  ery_pkg::key_t                 key;
+  logic            [  ROW_W-1:0] init_row;
+  logic                          ovf_write;
+  logic                          is_key;
+  logic            [  KEY_W-1:0] mask_taken_q;
+  logic            [   CW_W-1:0] shadow_q       [ENTRIES];
+  logic            [ENTRIES-1:0] shadow_valid_q;
 
   assign token = ery_pkg::slot_token(slot_q);
   assign key = ery_pkg::slot_key(slot_q).key;
@@ -118,7 +118,7 @@ module ery_overflow_props #(
 
   // the key's view of the shadow
   ery_pkg::ovf_entry_t [ENTRIES-1:0] shadow_entry;
-  logic [ENTRIES-1:0]                entry_hit;
+  logic                [ENTRIES-1:0] entry_hit;
   logic                              expect_hit;
   logic                              seen_as_written;
 

@@ -1,13 +1,13 @@
 module ery_overflow_sva #(
     parameter ery_pkg::ery_cfg_t CFG = ery_pkg::CFG_FULL
 ) (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input ery_pkg::slot_t                                             admit_slot_i,
-    input ery_pkg::slot_t                                             slot_i,
-    input logic          [                        ery_pkg::KEY_W-1:0] mask_i,
-    input logic                                                       mask_pop,
-    input logic          [CFG.ovf_entries-1:0][ery_pkg::OVF_CW_W-1:0] entries
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input ery_pkg::slot_t                                              admit_slot_i,
+    input ery_pkg::slot_t                                              slot_i,
+    input logic           [ ery_pkg::KEY_W-1:0]                        mask_i,
+    input logic                                                        mask_pop,
+    input logic           [CFG.ovf_entries-1:0][ery_pkg::OVF_CW_W-1:0] entries
 );
 
   localparam int unsigned ENTRIES = CFG.ovf_entries;
@@ -16,13 +16,13 @@ module ery_overflow_sva #(
   localparam int unsigned CW_W = ery_pkg::OVF_CW_W;
   localparam int unsigned TOKEN_PART_W = ery_pkg::OVF_TOKEN_W;
 
-  ery_pkg::token_t    admit_token;
-  ery_pkg::token_t    token;
-  ery_pkg::scrub_rd_t scrub;
-  logic [ROW_W-1:0]   init_row;
-  logic               admit_ovf_write;
-  logic               ovf_write;
-  logic               is_key;
+  ery_pkg::token_t                admit_token;
+  ery_pkg::token_t                token;
+  ery_pkg::scrub_rd_t             scrub;
+  logic               [ROW_W-1:0] init_row;
+  logic                           admit_ovf_write;
+  logic                           ovf_write;
+  logic                           is_key;
 
   assign admit_token = ery_pkg::slot_token(admit_slot_i);
   assign token = ery_pkg::slot_token(slot_i);
@@ -36,8 +36,8 @@ module ery_overflow_sva #(
   // every entry as the slots wrote it, in slot order, with the mask half taken at admission.
   // A scrub read of an entry may correct it in place, so the entry is not followed again until the
   // next write, which also cancels the correction.
-  logic [KEY_W-1:0]   mask_taken_q;
-  logic [CW_W-1:0]    shadow_q      [ENTRIES];
+  logic [  KEY_W-1:0] mask_taken_q;
+  logic [   CW_W-1:0] shadow_q       [ENTRIES];
   logic [ENTRIES-1:0] shadow_valid_q;
   logic [ENTRIES-1:0] seen;
 
