@@ -468,3 +468,11 @@ that the covering tests found. Row 45 removed a long search path, and no synthes
      - Assertions added and placed outside synthesis. The RAM wrappers take a reset for their checks
        alone, which the statistics banks leave open.
      - every suite, with assertions on
+   * - 47
+     - The proofs of batch atomicity covered the tree tables only. An overflow write that took the mask
+       half of the next write in its batch, or a live mask that changed one slot away from its tree-map
+       token, would have passed ``make formal``.
+     - low
+     - No RTL change. Proofs of the overflow compare and of the tree map at the merger input were added,
+       each with a cover run and a simulation form.
+     - ``ery_overflow``, ``ery_merge_map`` (``make formal``), and their bind files in every suite

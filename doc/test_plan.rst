@@ -1878,7 +1878,7 @@ are proved with them. The proofs are unbounded (the write arbiter, the fence bou
 the others by k-induction with the yices or bitwuzla solver, the depth column giving k), except the
 counter proof that CI runs, which is bounded. The statistics harness reaches into the unit's operation
 select (``u_select``) and read-modify-write (``u_rmw``) submodules for its invariants. Reset is applied
-in the first cycle only. Each harness also has a cover run (``<unit>_cover.sby``, 12 to 52 cycles from
+in the first cycle only. Each harness also has a cover run (``<unit>_cover.sby``, 8 to 52 cycles from
 reset) that must reach a stated scene, such as the last token of a batch leaving the lagging lane after
 a rollback, so that no proof can pass on assumptions that leave no run. ``dv/formal/summary.py`` fails
 the target on any proof whose status is not PASS, and a proof that does not build, times out
@@ -1896,9 +1896,15 @@ completion writer (a record written into the buffer entry at the read pointer), 
 takes the node fields one cycle late), a node stage (a key right behind another key reads the row of the
 key ahead), the leaf stage (the same fault) and the lane (the second node level's slot tap one cycle
 late), and each made its proof fail, admission in its induction step and the others with a
-counterexample from reset, the stages' in bounded runs of two to four cycles and the lane's in seven. The fence bound was also run with one cycle less (LAT),
-which fails from reset in 46 cycles, so LAT + 1 is exact. These runs were made by hand and are not part
-of the target.
+counterexample from reset, the stages' in bounded runs of two to four cycles and the lane's in seven.
+Two faults each were planted in the overflow table and the merger's tree map. An overflow write that
+takes its mask half from the FIFO head at the write, so that the first write of a batch of two takes the
+second one's mask, failed the induction step and, in a bounded run of eight cycles, from reset in three.
+A mask popped for any token slot behind an admitted overflow write failed from reset in one cycle. Hits
+counted from trees that are not live failed the induction step and from reset in four cycles, and a live
+mask written from the data of the slot ahead of the tree-map token failed from reset in two. The fence
+bound was also run with one cycle less (LAT), which fails from reset in 46 cycles, so LAT + 1 is exact.
+These runs were made by hand and are not part of the target.
 
 The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
 checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
@@ -2012,6 +2018,32 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        a key's own slot, which the ``ery_lane`` proof shows, and every row named is inside its table.
        The overflow table, the merger's live mask and the decision a stage takes from the codeword it
        read are left out.
+   * - ``ery_overflow``
+     - Each overflow write takes one mask from the side FIFO, in the cycle in which admission issues it.
+       A key's compare takes every entry as the last overflow write or initialization slot ahead of it
+       left it, the value half from the token and the mask half from the mask taken at that write's
+       admission, and nothing of a slot behind it, including a write in the very next slot. A key
+       therefore sees both halves of every overflow write of a batch or none of them.
+     - k = 2
+     - The admitted slot stream, the mask FIFO's head and its valid flag are free, and the lane's first
+       stage is a register behind admission, as in the lane. The FIFO holds a mask whenever admission
+       issues an overflow write, and every entry named is in the table. Scrub reads are left out, and
+       with them the in-place correction and the bad mark. The simulation form follows an entry again
+       only from its next write after a scrub has read it, which also checks that the write cancels the
+       correction. The compare's result and its delay to the merger are left out. A harness that also
+       checked the hit and flow index passed, but took 7.5 minutes at the lane's result delay on a loaded
+       machine, most of it in the 700-bit check trees. The unit suite and the RTL assertion
+       ``overflow_result_only_for_keys`` cover them in simulation.
+   * - ``ery_merge_map``
+     - The live mask changes where a tree-map token passes the merger input. A key's hit, miss and error
+       events, the flow index sent to the statistics unit and its formatted status, cause and flow index
+       follow the classification of the specification with the mask that every slot ahead of it wrote
+       and nothing of a slot behind it, so the hits, conflicts and errors of a tree that is not live are
+       ignored.
+     - k = 4
+     - Slots, tree and overflow results and the output ready are free, with the credit rule of
+       ``ery_merge``. The mask starts with every tree live except the spare. The result buffer and the
+       output belong to ``ery_merge``, and the error location is not checked.
    * - ``ery_lane``
      - Every node and leaf stage of both trees reads for a key only in the cycle in which its own slot
        tap holds a key slot. The slot stream is free, so a walk running a cycle ahead of or behind its
@@ -2025,9 +2057,12 @@ checker module and binds it into the unit, and ``dv/sim.mk`` adds every such fil
        root stage, the overflow table and the merger are left out.
 
 The third part of batch atomicity, that a key's result equals the answer of the tables either before
-every write of a batch or after all of them, is proved for the tree tables in three steps. Admission's
-proof keeps every key out of a batch in the slot stream, the lane proof shows that each node and leaf
-stage reads for a key beside the key's own slot (the root reads in the key's own slot by its decode),
-and the stage proofs show that such a read sees every write of the slots ahead of it and none behind it,
-so it sees all of a batch or none of it. The overflow table and the merger's live mask are not covered
-by a proof, and the top-level scoreboard checks the whole property in simulation.
+every write of a batch or after all of them, is proved in three steps. Admission's proof keeps every key
+out of a batch in the slot stream. The lane proof shows that each node and leaf stage reads for a key
+beside the key's own slot. The root stage, the overflow table and the merger need no such proof, because
+each takes the key from the same tap of the slot chain that carries its writes. The stage proofs,
+``ery_overflow`` and ``ery_merge_map`` then show that each of these reads sees every write of the slots
+ahead of it and none behind it. A key behind a batch therefore sees all of its tree,
+overflow and tree-map writes and a key ahead of it none, so a tree-map swap inside a batch takes effect
+for exactly the keys that see the rest of the batch. The top-level scoreboard checks the whole property
+in simulation.

@@ -122,7 +122,7 @@ full size.
 | The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in 18 minutes with one job on a machine under a load of about 30 on eight cores (8 minutes of process time); 12 proofs and 11 cover runs took 52 s with 8 jobs before the overflow and tree-map proofs, which add about 21 s of process time; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
@@ -155,11 +155,13 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
   starts with a full credit can fall below seven in eight.
-- The formal target proves that a key's reads of the tree tables see all of a batch or none of it, but
-  not the same for the overflow table or the live mask. Fence release is bounded at the merger only,
-  not from the command to its completion. The counter proof that CI runs is bounded at 20 cycles; its
-  unbounded form (`FORMAL_LONG=1`) passed in 6.5 and 9.2 minutes, too long for CI. Simulation checks
-  all of these.
+- The formal target proves that a key's reads of the tree tables, its overflow compare and the live
+  mask of its result see all of a batch or none of it. The overflow proof leaves out scrub reads, with
+  the in-place correction and the bad mark, and the compare's result on its way to the merger, whose
+  proof took 7.5 minutes on a loaded machine. Fence release is bounded at the merger only, not from
+  the command to its completion. The counter proof that CI runs is bounded at 20 cycles; its unbounded
+  form (`FORMAL_LONG=1`) passed in 6.5 and 9.2 minutes, too long for CI. Simulation checks all of
+  these.
 - `make coverage` leaves out `top_full` and `regs_full`, whose Verilator model of the full-size top had
   not finished compiling after an hour on a shared machine. The reduced top runs the same RTL at smaller
   parameters.
@@ -173,7 +175,7 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   cores, `lint` and `elab` took 9.5 minutes one after the other (the Verilator lint of the full-size top
   alone 6.5 minutes, and the two now run side by side), and `test` 15 minutes, set by `StampWrapTest`
   in `top_1`. `coverage` took 41.5 minutes with five jobs and `mutants` 19.6 minutes with three jobs,
-  the two side by side, and `formal` about a minute.
+  the two side by side, and `formal` about a minute before the overflow and tree-map proofs joined it.
   On two cores the run may pass the two hours of CI's limit.
 - A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
   holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
