@@ -24,10 +24,28 @@ Clock and reset
 ---------------
 
 The block runs on one clock, 575 MHz at the slow corner of the ASAP7 PDK. The active-low asynchronous
-reset is released through a two-stage synchronizer. After reset, admission issues initialization slots
-that write the all-zero codeword to every row of every RAM of its lane. The key inputs and the command
-fetch stay idle until the initialization status bit is set. The all-zero codeword is a valid SECDED
-codeword that decodes to an empty node, an invalid rule slot or an invalid overflow entry.
+reset is released through a two-stage synchronizer (``ery_rst_sync``). Its second stage holds one
+register for each unit, all loaded from the one first stage, so every unit has a reset net of its own
+and every unit leaves reset on the same edge. ``rst_n`` clears the first stage and every copy
+directly, so a reset still takes effect without a clock. The copies carry the ``keep`` attribute, which
+stops synthesis from joining them back into one net, and an assertion checks that they are equal in
+every cycle.
+
+Each of these units has its own copy: the registers, the timestamp counter, command fetch, the command
+parser, the completion writer, read-back, export, the write arbiter and the error log, and in each lane
+the token FIFO, the mask FIFO, admission, the lane pipeline (trees, overflow table, scrubber and merger)
+and the flow counters.
+
+Each valid and ready output is gated by a register of the unit that drives it (the registers for the
+AXI4-Lite slave, command fetch for the read channels of the AXI4 master, the write arbiter for its write
+channels, admission for ``tready`` and the lane for ``tvalid``). The register is cleared by that
+unit's reset copy and set on the first edge after the release. No output therefore depends on a reset
+net through logic, and a port opens only after the logic behind it has left reset.
+
+After reset, admission issues initialization slots that write the all-zero codeword to every row of
+every RAM of its lane. The key inputs and the command fetch stay idle until the initialization status
+bit is set. The all-zero codeword is a valid SECDED codeword that decodes to an empty node, an invalid
+rule slot or an invalid overflow entry.
 
 Lane pipeline
 -------------

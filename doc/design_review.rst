@@ -468,3 +468,30 @@ that the covering tests found. Row 45 removed a long search path, and no synthes
      - Assertions added and placed outside synthesis. The RAM wrappers take a reset for their checks
        alone, which the statistics banks leave open.
      - every suite, with assertions on
+
+Reset distribution
+------------------
+
+The first layout of the reduced top showed the fault below. The change was checked against the
+specification's reset rules and by the tests named in the row. It was not given to separate reviewers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 47
+     - The second stage of the reset synchronizer cleared about 10,700 registers across the die and gated
+       every valid and ready output. Layout buffered it as a chain of some 50 buffers, so recovery checks
+       and the gated outputs missed 575 MHz by up to 460 ps at the slow corner.
+     - high
+     - The second stage is one kept register for each unit, all loaded from one first stage and cleared
+       by ``rst_n``, so every unit leaves reset on the same edge. Each output is gated by a register of
+       its own unit, set on the first edge after the release.
+     - assertion ``copies_release_together`` in every top-level suite, ``ResetHandshakeTest``,
+       ``MidTrafficResetTest``, ``FirstCycleAccessTest``; ``make pnr`` and ``make gls`` not yet run on
+       the change

@@ -304,10 +304,11 @@ result.
 Reset and initialization
 ------------------------
 
-The block has one clock domain, so a reset of that domain is a reset of the whole block. While
-``rst_n`` is low, and until the synchronizer releases the internal reset on the second rising edge of
-``clk`` after ``rst_n`` rises, every valid and every ready output of the block is low. No port accepts
-a transfer while the logic behind it is in reset.
+The block has one clock domain, so a reset of that domain is a reset of the whole block. ``rst_n``
+resets the block asynchronously, and the synchronizer releases the internal reset of every unit on the
+second rising edge of ``clk`` after ``rst_n`` rises. Every valid and every ready output of the block is
+low while ``rst_n`` is low and until the third rising edge after it rises. No port accepts a transfer
+while the logic behind it is in reset.
 
 Once the internal reset is released, the block writes the all-zero codeword into every row of every
 table and every counter, one row index per cycle in all tables at once. It then sets ``STATUS.init_done``.

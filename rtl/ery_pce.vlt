@@ -6,5 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ery_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ery_pkg.sv"
 // assertions read rst_n in disable iff, which counts as a synchronous use beside the asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_n'*"
-// the RAM wrappers' address checks read the released reset in disable iff, beside its asynchronous use
-lint_off -rule SYNCASYNCNET -file "*rtl/ery_pce_top.sv" -match "*'ery_pce_top.rst_n_sync'*"
+// the units' assertions read their reset copy in disable iff, beside its asynchronous use, and the copies
+// reach the units through port connections that Verilator renames
+lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'ery_pce_top.*rst_n*'*"

@@ -81,11 +81,41 @@ module ery_pce_top #(
   localparam int unsigned CLIENT_READ = 1;
   localparam int unsigned CLIENT_EXPORT = 2;
 
+  // reset copies, shared units first, then each lane's units
+  localparam int unsigned RESET_REGS = 0;
+  localparam int unsigned RESET_TIMESTAMP = 1;
+  localparam int unsigned RESET_FETCH = 2;
+  localparam int unsigned RESET_PARSE = 3;
+  localparam int unsigned RESET_CPL = 4;
+  localparam int unsigned RESET_READ_BACK = 5;
+  localparam int unsigned RESET_EXPORT = 6;
+  localparam int unsigned RESET_WRITE_ARB = 7;
+  localparam int unsigned RESET_ERR_LOG = 8;
+  localparam int unsigned RESET_SHARED = 9;
+  localparam int unsigned RESET_TOKENS = 0;
+  localparam int unsigned RESET_MASKS = 1;
+  localparam int unsigned RESET_ADMIT = 2;
+  localparam int unsigned RESET_LANE = 3;
+  localparam int unsigned RESET_STATS = 4;
+  localparam int unsigned RESET_PER_LANE = 5;
+  localparam int unsigned RESET_COPIES = RESET_SHARED + LANES * RESET_PER_LANE;
+
+  // port gates
+  localparam int unsigned GATE_AXIL = 0;
+  localparam int unsigned GATE_FETCH = 1;
+  localparam int unsigned GATE_WRITE = 2;
+  localparam int unsigned GATE_KEY = 3;
+  localparam int unsigned GATE_RES = GATE_KEY + LANES;
+  localparam int unsigned GATES = GATE_RES + LANES;
+
   if (!ery_pkg::cfg_ok(CFG)) begin : g_bad_config
     $error("ery_pce_top: configuration for SIZE %0d fails its checks", SIZE);
   end
 
-  logic rst_n_sync;
+  logic [RESET_COPIES-1:0] unit_rst_n;
+  logic [GATES-1:0] gate_rst_n;
+  // kept apart like the reset copies, one gate for each port group
+  (* keep *) logic [GATES-1:0] port_open_q;
 
   ery_pkg::reg_cfg_t reg_cfg;
   ery_pkg::reg_status_t reg_status;
@@ -217,10 +247,12 @@ module ery_pce_top #(
   ery_pkg::axi_w_t write_w;
 
   // reset
-  ery_rst_sync u_rst_sync (
+  ery_rst_sync #(
+      .COPIES(RESET_COPIES)
+  ) u_rst_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
-      .rst_n_out(rst_n_sync)
+      .rst_n_out(unit_rst_n)
   );
 
   // registers
@@ -228,7 +260,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_regs (
       .clk           (clk),
-      .rst_n         (rst_n_sync),
+      .rst_n         (unit_rst_n[RESET_REGS]),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
@@ -292,8 +324,8 @@ module ery_pce_top #(
   end
 
   // timestamp
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
+  always_ff @(posedge clk or negedge unit_rst_n[RESET_TIMESTAMP]) begin
+    if (!unit_rst_n[RESET_TIMESTAMP]) begin
       timestamp_q <= '0;
       prescale_q  <= '0;
     end else if (prescale_q >= reg_cfg.ts_prescale) begin
@@ -309,7 +341,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_cmd_fetch (
       .clk          (clk),
-      .rst_n        (rst_n_sync),
+      .rst_n        (unit_rst_n[RESET_FETCH]),
       .reg_cfg      (reg_cfg),
       .init_done    (all_init_done),
       .cpl_credit   (cpl_credit),
@@ -344,7 +376,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_cmd_parse (
       .clk           (clk),
-      .rst_n         (rst_n_sync),
+      .rst_n         (unit_rst_n[RESET_PARSE]),
       .inject_en     (reg_cfg.inject_en),
       .cmd_valid     (cmd_valid),
       .cmd_ready     (cmd_ready),
@@ -374,7 +406,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_cmd_cpl (
       .clk                  (clk),
-      .rst_n                (rst_n_sync),
+      .rst_n                (unit_rst_n[RESET_CPL]),
       .reg_cfg              (reg_cfg),
       .cpl_valid            (cpl_valid),
       .cpl_ready            (cpl_ready),
@@ -421,7 +453,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_read_back (
       .clk               (clk),
-      .rst_n             (rst_n_sync),
+      .rst_n             (unit_rst_n[RESET_READ_BACK]),
       .read_req_valid    (read_req_valid),
       .read_req_ready    (read_req_ready),
       .read_req          (read_req),
@@ -453,7 +485,7 @@ module ery_pce_top #(
       .CFG(CFG)
   ) u_export (
       .clk              (clk),
-      .rst_n            (rst_n_sync),
+      .rst_n            (unit_rst_n[RESET_EXPORT]),
       .enable           (reg_cfg.enable),
       .init_done        (all_init_done),
       .sweep_period     (reg_cfg.sweep_period),
@@ -497,7 +529,7 @@ module ery_pce_top #(
       .CLIENTS(WRITE_CLIENTS)
   ) u_axi_wr_arb (
       .clk           (clk),
-      .rst_n         (rst_n_sync),
+      .rst_n         (unit_rst_n[RESET_WRITE_ARB]),
       .client_aw     (client_aw),
       .client_awvalid(client_awvalid),
       .client_awready(client_awready),
@@ -536,7 +568,7 @@ module ery_pce_top #(
       .LANES(LANES)
   ) u_err_log (
       .clk        (clk),
-      .rst_n      (rst_n_sync),
+      .rst_n      (unit_rst_n[RESET_ERR_LOG]),
       .event_valid({read_event_valid, stats_event_valid, scrub_event_valid, lookup_event_valid}),
       .event_loc  ({read_event_loc, stats_event_loc, scrub_event_loc, lookup_event_loc}),
       .corrected  (scrub_corrected),
@@ -563,6 +595,8 @@ module ery_pce_top #(
   assign m1_res_tdata = res_tdata[1];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned LANE_RESET = RESET_SHARED + lane * RESET_PER_LANE;
+
     logic                                 tok_valid;
     ery_pkg::token_t                      tok_head;
     logic                                 tok_pop;
@@ -582,7 +616,7 @@ module ery_pce_top #(
         .CFG(CFG)
     ) u_tokens (
         .clk       (clk),
-        .rst_n     (rst_n_sync),
+        .rst_n     (unit_rst_n[LANE_RESET+RESET_TOKENS]),
         .push_valid(tok_push),
         .push_token(tok_token),
         .push_ready(lane_tok_space[lane]),
@@ -598,7 +632,7 @@ module ery_pce_top #(
         .CFG(CFG)
     ) u_masks (
         .clk       (clk),
-        .rst_n     (rst_n_sync),
+        .rst_n     (unit_rst_n[LANE_RESET+RESET_MASKS]),
         .push_valid(mask_push),
         .push_mask (mask_data),
         .push_ready(lane_mask_space[lane]),
@@ -614,7 +648,7 @@ module ery_pce_top #(
         .CFG(CFG)
     ) u_admit (
         .clk              (clk),
-        .rst_n            (rst_n_sync),
+        .rst_n            (unit_rst_n[LANE_RESET+RESET_ADMIT]),
         .s_key_tvalid     (key_tvalid[lane]),
         .s_key_tready     (key_tready_held[lane]),
         .s_key_tdata      (key_tdata[lane]),
@@ -644,7 +678,7 @@ module ery_pce_top #(
         .LANE(lane)
     ) u_lane (
         .clk               (clk),
-        .rst_n             (rst_n_sync),
+        .rst_n             (unit_rst_n[LANE_RESET+RESET_LANE]),
         .slot_i            (lane_slot),
         .m_res_tvalid      (res_tvalid_held[lane]),
         .m_res_tready      (res_tready[lane]),
@@ -681,7 +715,7 @@ module ery_pce_top #(
         .LANE(lane)
     ) u_stats (
         .clk               (clk),
-        .rst_n             (rst_n_sync),
+        .rst_n             (unit_rst_n[LANE_RESET+RESET_STATS]),
         .phase_i           (phase),
         .timestamp_i       (timestamp_q),
         .stats_op_i        (stats_op[lane]),
@@ -704,37 +738,58 @@ module ery_pce_top #(
     );
   end
 
+  // port gates
+  // each gate is cleared with the unit behind its port and set on the first edge after the release,
+  // so that no output is driven through a reset net
+  assign gate_rst_n[GATE_AXIL]  = unit_rst_n[RESET_REGS];
+  assign gate_rst_n[GATE_FETCH] = unit_rst_n[RESET_FETCH];
+  assign gate_rst_n[GATE_WRITE] = unit_rst_n[RESET_WRITE_ARB];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_gate
+    localparam int unsigned LANE_RESET = RESET_SHARED + lane * RESET_PER_LANE;
+
+    assign gate_rst_n[GATE_KEY+lane] = unit_rst_n[LANE_RESET+RESET_ADMIT];
+    assign gate_rst_n[GATE_RES+lane] = unit_rst_n[LANE_RESET+RESET_LANE];
+  end
+
+  for (genvar gate = 0; gate < GATES; gate++) begin : g_gate
+    always_ff @(posedge clk or negedge gate_rst_n[gate]) begin
+      if (!gate_rst_n[gate]) begin
+        port_open_q[gate] <= 1'b0;
+      end else begin
+        port_open_q[gate] <= 1'b1;
+      end
+    end
+  end
+
   // port handshakes
-  // every valid and ready leaving the block is gated with the reset level, so that no port
-  // handshakes while reset is held, even before the first clock edge has cleared the flops
-  assign s_axil_awready = s_axil_awready_held && rst_n_sync;
-  assign s_axil_wready  = s_axil_wready_held && rst_n_sync;
-  assign s_axil_bvalid  = s_axil_bvalid_held && rst_n_sync;
-  assign s_axil_arready = s_axil_arready_held && rst_n_sync;
-  assign s_axil_rvalid  = s_axil_rvalid_held && rst_n_sync;
-  assign m_axi_arvalid  = m_axi_arvalid_held && rst_n_sync;
-  assign m_axi_rready   = m_axi_rready_held && rst_n_sync;
-  assign m_axi_awvalid  = m_axi_awvalid_held && rst_n_sync;
-  assign m_axi_wvalid   = m_axi_wvalid_held && rst_n_sync;
-  assign m_axi_bready   = m_axi_bready_held && rst_n_sync;
-  assign s0_key_tready  = key_tready_held[0] && rst_n_sync;
-  assign s1_key_tready  = key_tready_held[1] && rst_n_sync;
-  assign m0_res_tvalid  = res_tvalid_held[0] && rst_n_sync;
-  assign m1_res_tvalid  = res_tvalid_held[1] && rst_n_sync;
+  assign s_axil_awready = s_axil_awready_held && port_open_q[GATE_AXIL];
+  assign s_axil_wready  = s_axil_wready_held && port_open_q[GATE_AXIL];
+  assign s_axil_bvalid  = s_axil_bvalid_held && port_open_q[GATE_AXIL];
+  assign s_axil_arready = s_axil_arready_held && port_open_q[GATE_AXIL];
+  assign s_axil_rvalid  = s_axil_rvalid_held && port_open_q[GATE_AXIL];
+  assign m_axi_arvalid  = m_axi_arvalid_held && port_open_q[GATE_FETCH];
+  assign m_axi_rready   = m_axi_rready_held && port_open_q[GATE_FETCH];
+  assign m_axi_awvalid  = m_axi_awvalid_held && port_open_q[GATE_WRITE];
+  assign m_axi_wvalid   = m_axi_wvalid_held && port_open_q[GATE_WRITE];
+  assign m_axi_bready   = m_axi_bready_held && port_open_q[GATE_WRITE];
+  assign s0_key_tready  = key_tready_held[0] && port_open_q[GATE_KEY];
+  assign s1_key_tready  = key_tready_held[1] && port_open_q[GATE_KEY+1];
+  assign m0_res_tvalid  = res_tvalid_held[0] && port_open_q[GATE_RES];
+  assign m1_res_tvalid  = res_tvalid_held[1] && port_open_q[GATE_RES+1];
 
   // fetch and completions follow the ring indices in reg_cfg and need no doorbell pulse
   assign unused_status  = ^{cmd_doorbell, cpl_doorbell};
 
 `ifndef SYNTHESIS
   tokens_enter_both_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) tok_push |-> &lane_tok_space);
+  assert property (@(posedge clk) disable iff (!unit_rst_n[RESET_PARSE]) tok_push |-> &lane_tok_space);
 
   masks_enter_both_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (!unit_rst_n[RESET_PARSE])
       mask_push |-> tok_push && &lane_mask_space && &lane_tok_space);
 
   lanes_initialize_together :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) init_done[0] == init_done[1]);
+  assert property (@(posedge clk) disable iff (!unit_rst_n[RESET_PARSE]) init_done[0] == init_done[1]);
 `endif
 
 endmodule
