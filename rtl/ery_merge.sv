@@ -106,7 +106,12 @@ module ery_merge #(
   logic                  [        LEN_W-1:0] class_length_q;
   logic                  [       FLOW_W-1:0] class_token_flow_q;
   logic                  [    CPL_TAG_W-1:0] class_cpl_tag_q;
-  stats_op_t                                 stats_op_q;
+  logic                                      stats_valid_q;
+  logic                                      stats_flush_q;
+  logic                                      stats_read_q;
+  logic                  [    CPL_TAG_W-1:0] stats_cpl_tag_q;
+  logic                  [       FLOW_W-1:0] stats_flow_q;
+  logic                  [        LEN_W-1:0] stats_length_q;
   logic                                      lookup_event_q;
   elog_loc_t                                 lookup_loc_q;
 
@@ -343,7 +348,9 @@ module ery_merge #(
     if (!rst_n) begin
       format_valid_q <= 1'b0;
       events_q <= '0;
-      stats_op_q <= '0;
+      stats_valid_q <= 1'b0;
+      stats_flush_q <= 1'b0;
+      stats_read_q <= 1'b0;
     end else begin
       format_valid_q <= class_key_q;
       events_q.key <= class_key_q;
@@ -351,18 +358,28 @@ module ery_merge #(
       events_q.miss <= class_key_q && (class_status_q == ery_pkg::RES_MISS);
       events_q.error <= class_key_q && (class_status_q == ery_pkg::RES_ERROR);
       events_q.token <= class_token_q;
-      stats_op_q.valid <= (class_key_q && (class_status_q == ery_pkg::RES_HIT)) || class_flush_q ||
+      stats_valid_q <= (class_key_q && (class_status_q == ery_pkg::RES_HIT)) || class_flush_q ||
           class_counter_read_q;
-      stats_op_q.flush <= class_flush_q;
-      stats_op_q.read <= class_counter_read_q;
-      stats_op_q.cpl_tag <= class_counter_read_q ? class_cpl_tag_q : '0;
-      stats_op_q.flow <= (class_flush_q || class_counter_read_q) ? class_token_flow_q : class_flow_q;
-      stats_op_q.length <= (class_flush_q || class_counter_read_q) ? '0 : class_length_q;
+      stats_flush_q <= class_flush_q;
+      stats_read_q <= class_counter_read_q;
     end
   end
 
+  always_ff @(posedge clk) begin
+    stats_cpl_tag_q <= class_counter_read_q ? class_cpl_tag_q : '0;
+    stats_flow_q <= (class_flush_q || class_counter_read_q) ? class_token_flow_q : class_flow_q;
+    stats_length_q <= (class_flush_q || class_counter_read_q) ? '0 : class_length_q;
+  end
+
   // the statistics operation leaves with the result, stats_delay() cycles after admission
-  assign stats_op_o = stats_op_q;
+  always_comb begin
+    stats_op_o.valid = stats_valid_q;
+    stats_op_o.flush = stats_flush_q;
+    stats_op_o.read = stats_read_q;
+    stats_op_o.cpl_tag = stats_cpl_tag_q;
+    stats_op_o.flow = stats_flow_q;
+    stats_op_o.length = stats_length_q;
+  end
 
   always_ff @(posedge clk) begin
     format_result_q.stamp  <= class_stamp_q;
@@ -400,9 +417,13 @@ module ery_merge #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
-      head_q <= '0;
     end else if (head_free) begin
       head_valid_q <= !queue_empty || format_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free) begin
       if (!queue_empty) begin
         head_q <= queue_data;
       end else if (format_valid_q) begin
