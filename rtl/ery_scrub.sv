@@ -202,11 +202,15 @@ module ery_scrub #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hint_pending_q <= 1'b0;
-      hint_row_q <= '0;
     end else if (read_sent && hint_read_q) begin
       hint_pending_q <= 1'b0;
     end else if (hint_take) begin
       hint_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hint_take && !(read_sent && hint_read_q)) begin
       hint_row_q <= hint_row;
     end
   end
