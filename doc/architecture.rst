@@ -42,6 +42,15 @@ channels, admission for ``tready`` and the lane for ``tvalid``). The register is
 unit's reset copy and set on the first edge after the release. No output therefore depends on a reset
 net through logic, and a port opens only after the logic behind it has left reset.
 
+Registers that hold only data have no reset: key, payload and result pipes, the result at the lane's
+output, the flow and length of a statistics operation, and captured words and rows. Every reader
+qualifies them with a valid bit or state that is reset, so an unknown value after reset reaches no
+valid, ready, ``irq`` or AXI control output. Valid bits, states, counters, pointers and credits keep
+their reset. So do the walk state that the tree stages carry beside a key, because its row is the next
+RAM address, the root node registers, which are table rows that a reset clears, and the tree and
+overflow results at the merger input, which the lane's assertions check against the slot kind from
+the first cycle after a short reset.
+
 After reset, admission issues initialization slots that write the all-zero codeword to every row of
 every RAM of its lane. The key inputs and the command fetch stay idle until the initialization status
 bit is set. The all-zero codeword is a valid SECDED codeword that decodes to an empty node, an invalid

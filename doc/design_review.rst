@@ -491,7 +491,8 @@ specification's reset rules and by the tests named in the row. It was not given 
      - high
      - The second stage is one kept register for each unit, all loaded from one first stage and cleared
        by ``rst_n``, so every unit leaves reset on the same edge. Each output is gated by a register of
-       its own unit, set on the first edge after the release.
+       its own unit, set on the first edge after the release. Registers that hold only data have no
+       reset.
      - assertion ``copies_release_together`` in every top-level suite, ``ResetHandshakeTest``,
        ``MidTrafficResetTest``, ``FirstCycleAccessTest``; ``make pnr`` and ``make gls`` not yet run on
        the change
