@@ -409,9 +409,9 @@ Code review
 -----------
 
 The RTL was reviewed against the specification after the units ran at the top level. Row 44 was
-reported as a pop that removes an entry of an empty log. By the arrival-cycle rules of the log that
-case is correct, because the event arrived before the pop's cycle, and the row gives the opposite fault
-that the covering tests found. Row 45 removed a long search path, and no synthesis has been run since.
+reported as a pop that removes an entry of a log that reads empty, which the arrival-cycle rules of the
+log then allowed, and it was settled by a new rule. Row 45 removed a long search path, and no synthesis
+has been run since.
 
 .. list-table::
    :header-rows: 1
@@ -447,12 +447,19 @@ that the covering tests found. Row 45 removed a long search path, and no synthes
      - Such a slot counts as free, so it goes to a single token, a gap or a scrub, or earns a credit.
      - unit ``unused_reservation_goes_to_token`` (``admit``)
    * - 44
-     - A pop accepted in the arrival cycle of an event at an otherwise empty log, or in the cycle after,
-       is ignored and the event's entry stays, although the event arrived before the pop took effect.
+     - An event arrives at an empty log. A pop accepted in its arrival cycle or the cycle after is
+       ignored, but one accepted two cycles after the arrival removes the new entry, although
+       ``ELOG_STATUS`` read in that cycle counts no entry. Software that pops after a stale read can
+       lose an event that it never read, and the arrival-cycle rule of the specification wanted all
+       three pops to remove the entry.
      - low
-     - None yet. It is listed in the README's known issues.
-     - unit ``pop_in_arrival_cycle`` and ``pop_one_cycle_after_arrival`` (``err_log``), expected to
-       fail, and ``pop_of_entry_not_yet_shown``, which passes
+     - A pop now removes the oldest entry only if ``ELOG_STATUS`` read in the pop's cycle counts it, and
+       the rule is stated once with the registers. It was chosen over the arrival-cycle rule because
+       software can act only on what it has read. The log judges each pop against the count it showed
+       one cycle earlier, less the pops still on their way.
+     - unit ``pop_in_arrival_cycle``, ``pop_one_cycle_after_arrival``, ``pop_of_entry_not_yet_shown``
+       (entry stays), ``pop_in_first_cycle_shown`` (entry removed) and ``pops_near_empty``
+       (``err_log``)
    * - 45
      - The scrubber found its next event with one priority search over 936 pending bits at full size
        and encoded it in the same cycle.

@@ -1328,7 +1328,7 @@ changes a key's result otherwise.
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
 full (16 entries) is dropped and counted. Software reads the oldest entry in the log window and removes
-it by writing ``ELOG_POP``, which is ignored when the log is empty. A lookup event names the first
+it by writing ``ELOG_POP`` (see `Registers`_). A lookup event names the first
 failing row of the key, which is the lowest live tree with an error, and within it the first row of the
 walk (the lowest slot in a leaf row), with that row's class. An overflow error is named only when no
 tree has one, as the lowest failing entry, and it is uncorrectable when that entry is marked bad or
@@ -1346,9 +1346,12 @@ log's input, called its arrival cycle below. The rules of the log are stated aga
 * Events are taken in arrival order. The new entries of one arrival cycle are placed by source (lookup,
   scrub, statistics, read-back) and within a source lane 0 before lane 1, and when the log fills, the
   later ones of that order are dropped.
-* A write to ``ELOG_POP`` accepted in cycle P removes the oldest entry for every event whose arrival
-  cycle is P + 1 or later. Such an event no longer finds that entry and can take its place, even when
-  the log was full. Events that arrived up to cycle P still extend the entry.
+* A new entry is counted in ``ELOG_STATUS`` and shown in the log window from the third cycle after the
+  arrival of its first event, and a repeat is counted in ``ELOG_COUNT`` from the third cycle after its
+  own arrival.
+* A write to ``ELOG_POP`` accepted in cycle P that removes the oldest entry removes it for every event
+  whose arrival cycle is P + 1 or later. Such an event no longer finds that entry and can take its
+  place, even when the log was full. Events that arrived up to cycle P still extend the entry.
 * An entry keeps the timestamp of the cycle two cycles after the arrival of its first event.
 * A new entry's repeat count is zero. No two events of one arrival cycle share a location, because
   source and lane are part of it and each source of each lane has its own input.
@@ -1639,7 +1642,8 @@ therefore ignored.
      - ELOG_POP
      - WO
      - 
-     - any write removes the oldest entry, whatever its data and strobes, and a read returns zero
+     - a write removes the oldest entry, whatever its data and strobes, as stated below, and a read
+       returns zero
    * - 0x208
      - ELOG_LOC
      - RO
@@ -1673,6 +1677,11 @@ lane counters count at the end of each lane, a few cycles before the result reac
 ``LANE_TOKENS`` counts every token there, fences and flushes included, when the token reaches the end
 of the lane and not when a fence or flush is released, so a fence held at the end of a lane whose output
 is stalled is already counted. Every counter is 32 bits and wraps.
+
+A write to ``ELOG_POP`` removes the oldest entry only if ``ELOG_STATUS``, read in the cycle in which the
+write is accepted, would have counted that entry. A write accepted while ``ELOG_STATUS`` counts no entry
+does nothing, and an entry first counted in a later cycle stays, so software never loses an event that
+it could not have read.
 
 Interrupts
 ~~~~~~~~~~

@@ -1367,17 +1367,22 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - a full log, one held location in every cycle beside new locations, 65,551 cycles
      - log model of the test
    * - ``err_log``
-     - ``pop_of_entry_not_yet_shown``
-     - a pop accepted two cycles after an event arrived at an empty log removes its entry, and a repeat
-       that arrives later opens a new entry with count zero
-     - one event, one pop, one repeat
-     - arrival-cycle rules of the specification
+     - ``pop_in_arrival_cycle``, ``pop_one_cycle_after_arrival``, ``pop_of_entry_not_yet_shown``
+     - a pop accepted in an event's arrival cycle, one cycle after or two cycles after, while
+       ``ELOG_STATUS`` counts no entry, is ignored and the event's entry stays, and a repeat that arrives
+       after the ignored pop extends that entry
+     - one event at an empty log, one pop, one repeat
+     - the ``ELOG_POP`` rule and the arrival-cycle rules of the specification
    * - ``err_log``
-     - ``pop_one_cycle_after_arrival``, ``pop_in_arrival_cycle``
-     - the same for a pop accepted one cycle after or in the event's arrival cycle, marked as expected
-       failures (see the README's known issues)
-     - one event and one pop
-     - arrival-cycle rules of the specification
+     - ``pop_in_first_cycle_shown``
+     - a pop accepted in the first cycle in which ``ELOG_STATUS`` counts an event's entry removes it
+     - one event at an empty log and one pop
+     - the ``ELOG_POP`` rule and the arrival-cycle rules of the specification
+   * - ``err_log``
+     - ``pops_near_empty``
+     - pops that meet entries not yet counted in ``ELOG_STATUS``, back-to-back pops, pops of an empty log
+     - 3,000 cycles of sparse events and pops in about one cycle in three
+     - log model of the test
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their

@@ -75,6 +75,8 @@ module ery_err_log #(
   logic      [        31:0] ecc_uncorrected_q;
   logic                     irq_q;
   logic                     pop_q;
+  logic                     popped_q;
+  logic      [         4:0] shown_q;
 
   if (PORTS < 1 || LANES > 2) begin : g_bad_config
     $error("ery_err_log: %0d event ports or %0d lanes outside the supported range", PORTS, LANES);
@@ -201,6 +203,22 @@ module ery_err_log #(
     end
   end
 
+  // pop
+  // the pop arrives one cycle after the register write that carries it. it is judged against the
+  // count that a read in the write's cycle returned, less the pops still on their way, so that an
+  // entry that software could not yet see stays.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q  <= '0;
+      pop_q    <= 1'b0;
+      popped_q <= 1'b0;
+    end else begin
+      shown_q  <= held_q;
+      pop_q    <= pop && (shown_q > 5'(pop_q) + 5'(popped_q));
+      popped_q <= pop_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_stored_q <= '0;
@@ -208,10 +226,8 @@ module ery_err_log #(
       head_q <= '0;
       tail_q <= '0;
       held_q <= '0;
-      pop_q <= 1'b0;
     end else begin
       upd_stored_q <= stored | (merges & ~merged_leaving);
-      pop_q <= pop && (held_q != 5'(pop_q));
       entry_valid_q <= (entry_valid_q & ~leaving) | allocate;
       tail_q <= tail_q + index_t'(stored_count(stored));
       held_q <= held_q + 5'(stored_count(stored)) - 5'(pop_q);
@@ -312,6 +328,9 @@ module ery_err_log #(
 
   held_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) held_q <= 5'(DEPTH));
+
+  pop_of_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_q |-> held_q != '0);
 
   held_matches_valid :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) == $countones(entry_valid_q));
