@@ -210,12 +210,6 @@ package ery_pkg;
     endcase
   endfunction
 
-  function automatic int unsigned dim_width(int unsigned dim);
-    if (dim <= 8) return 32;
-    if (dim <= 10) return 16;
-    return 8;
-  endfunction
-
   // decision node
   typedef enum logic [1:0] {
     NODE_EMPTY      = 2'd0,
