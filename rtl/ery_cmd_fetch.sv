@@ -177,16 +177,19 @@ module ery_cmd_fetch #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
-      req_ptr_q   <= '0;
-      req_cmds_q  <= '0;
     end else begin
       if (issue) begin
         req_valid_q <= 1'b1;
-        req_ptr_q   <= fetch_ptr_q;
-        req_cmds_q  <= burst;
       end else if (ar_load) begin
         req_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      req_ptr_q  <= fetch_ptr_q;
+      req_cmds_q <= burst;
     end
   end
 
@@ -199,32 +202,31 @@ module ery_cmd_fetch #(
   assign page_sum = {1'b0, reg_cfg.cmd_base[HIGH_LSB-1:PAGE_SHIFT]}
       + {1'b0, req_ptr_q[INDEX_W-1:PAGE_CMDS_W]};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_high_next_q <= '0;
-    end else begin
-      base_high_next_q <= reg_cfg.cmd_base[ADDR_W-1:HIGH_LSB] + 1'b1;
-    end
+  always_ff @(posedge clk) begin
+    base_high_next_q <= reg_cfg.cmd_base[ADDR_W-1:HIGH_LSB] + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
-      m_axi_araddr  <= '0;
-      m_axi_arlen   <= '0;
     end else begin
       if (ar_load) begin
         m_axi_arvalid <= 1'b1;
-        m_axi_araddr <= {
-          page_sum[PAGE_W] ? base_high_next_q : reg_cfg.cmd_base[ADDR_W-1:HIGH_LSB],
-          page_sum[PAGE_W-1:0],
-          req_ptr_q[PAGE_CMDS_W-1:0],
-          CMD_SHIFT'(0)
-        };
-        m_axi_arlen <= {3'd0, req_cmds_q, 1'b0} - 8'd1;
       end else if (m_axi_arready) begin
         m_axi_arvalid <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      m_axi_araddr <= {
+        page_sum[PAGE_W] ? base_high_next_q : reg_cfg.cmd_base[ADDR_W-1:HIGH_LSB],
+        page_sum[PAGE_W-1:0],
+        req_ptr_q[PAGE_CMDS_W-1:0],
+        CMD_SHIFT'(0)
+      };
+      m_axi_arlen <= {3'd0, req_cmds_q, 1'b0} - 8'd1;
     end
   end
 
