@@ -237,7 +237,6 @@ module ery_cmd_cpl #(
     if (!rst_n) begin
       released_q   <= '0;
       flush_done_q <= 1'b0;
-      counts_q     <= '0;
       barrier_done <= 1'b0;
     end else begin
       if (issue && head_barrier) begin
@@ -247,10 +246,13 @@ module ery_cmd_cpl #(
         released_q   <= released_q | release_valid;
         flush_done_q <= flush_done_q || flush_done_valid;
       end
-      if (flush_done_valid) begin
-        counts_q <= flush_done_counts;
-      end
       barrier_done <= issue && head_barrier;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_done_valid) begin
+      counts_q <= flush_done_counts;
     end
   end
 
@@ -355,41 +357,39 @@ module ery_cmd_cpl #(
   assign page_sum = {1'b0, reg_cfg.cpl_base[HIGH_LSB-1:PAGE_SHIFT]}
       + {1'b0, wr_ptr_q[INDEX_W-1:PAGE_ENTRIES_W]};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_high_next_q <= '0;
-    end else begin
-      base_high_next_q <= reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB] + 1'b1;
-    end
+  always_ff @(posedge clk) begin
+    base_high_next_q <= reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB] + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_awvalid <= 1'b0;
-      m_axi_awaddr  <= '0;
       m_axi_wvalid  <= 1'b0;
-      m_axi_wdata   <= '0;
-      m_axi_wstrb   <= '0;
     end else begin
       if (issue) begin
         m_axi_awvalid <= 1'b1;
-        m_axi_awaddr <= {
-          page_sum[PAGE_W] ? base_high_next_q : reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB],
-          page_sum[PAGE_W-1:0],
-          wr_ptr_q[PAGE_ENTRIES_W-1:0],
-          ENTRY_SHIFT'(0)
-        };
       end else if (m_axi_awready) begin
         m_axi_awvalid <= 1'b0;
       end
       if (issue) begin
         m_axi_wvalid <= 1'b1;
-        m_axi_wdata <= {LANES{entry}};
-        m_axi_wstrb  <= wr_ptr_q[0] ? {{ENTRY_STRB_W{1'b1}}, {ENTRY_STRB_W{1'b0}}}
-            : {{ENTRY_STRB_W{1'b0}}, {ENTRY_STRB_W{1'b1}}};
       end else if (m_axi_wready) begin
         m_axi_wvalid <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      m_axi_awaddr <= {
+        page_sum[PAGE_W] ? base_high_next_q : reg_cfg.cpl_base[ADDR_W-1:HIGH_LSB],
+        page_sum[PAGE_W-1:0],
+        wr_ptr_q[PAGE_ENTRIES_W-1:0],
+        ENTRY_SHIFT'(0)
+      };
+      m_axi_wdata <= {LANES{entry}};
+      m_axi_wstrb <= wr_ptr_q[0] ? {{ENTRY_STRB_W{1'b1}}, {ENTRY_STRB_W{1'b0}}}
+          : {{ENTRY_STRB_W{1'b0}}, {ENTRY_STRB_W{1'b1}}};
     end
   end
 
@@ -427,17 +427,19 @@ module ery_cmd_cpl #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_written           <= 1'b0;
-      cmd_rejected          <= 1'b0;
-      cpl_write_error       <= 1'b0;
-      cpl_write_error_index <= '0;
+      cpl_written     <= 1'b0;
+      cmd_rejected    <= 1'b0;
+      cpl_write_error <= 1'b0;
     end else begin
       cpl_written     <= b_take;
       cmd_rejected    <= b_take && rejected_q[tail_q[FLAG_W-1:0]];
       cpl_write_error <= b_take && m_axi_bresp[1];
-      if (b_take) begin
-        cpl_write_error_index <= tail_q;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      cpl_write_error_index <= tail_q;
     end
   end
 
