@@ -295,7 +295,6 @@ module ery_export #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q     <= '0;
-      entry_flow_q      <= '0;
       entry_closed_q    <= '0;
       entry_cancelled_q <= '0;
       entry_record_q    <= '0;
@@ -311,7 +310,6 @@ module ery_export #(
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (allocate && allocate_entry == ENTRY_W'(entry)) begin
           entry_valid_q[entry]     <= 1'b1;
-          entry_flow_q[entry]      <= pass_start ? '0 : FLOW_W'(advance ? flow_next : flow_q);
           entry_closed_q[entry]    <= 1'b0;
           entry_cancelled_q[entry] <= 1'b0;
           entry_record_q[entry]    <= 1'b0;
@@ -348,6 +346,9 @@ module ery_export #(
   end
 
   always_ff @(posedge clk) begin
+    if (allocate) begin
+      entry_flow_q[allocate_entry] <= pass_start ? '0 : FLOW_W'(advance ? flow_next : flow_q);
+    end
     for (int unsigned source = 0; source < BANKS; source++) begin
       if (response[source] && !response_to_flush[source]) begin
         entry_counts_q[response_entry[source]][source] <= response_counts[source];
@@ -358,24 +359,19 @@ module ery_export #(
   // flush
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_busy_q          <= '0;
-      flush_open_q          <= 1'b0;
-      flush_flow_q          <= '0;
-      flush_lane_done_q     <= '0;
-      flush_lane_counts_q   <= '0;
-      flush_pending_q       <= '0;
-      flush_got_q           <= '0;
-      flush_counts_q        <= '0;
-      flush_summing_q       <= 1'b0;
-      flush_result_q        <= 1'b0;
-      flush_result_counts_q <= '0;
-      flush_wait_q          <= '0;
+      flush_busy_q      <= '0;
+      flush_open_q      <= 1'b0;
+      flush_lane_done_q <= '0;
+      flush_pending_q   <= '0;
+      flush_got_q       <= '0;
+      flush_summing_q   <= 1'b0;
+      flush_result_q    <= 1'b0;
+      flush_wait_q      <= '0;
     end else begin
       flush_busy_q <= flush_busy;
 
       if (flush_opens) begin
         flush_open_q <= 1'b1;
-        flush_flow_q <= flush_open_flow;
         flush_wait_q <= inflight + INFLIGHT_W'(record_push) - INFLIGHT_W'(b_take);
       end else if (b_take && flush_wait_q != '0) begin
         flush_wait_q <= flush_wait_q - 1'b1;
@@ -384,11 +380,9 @@ module ery_export #(
       for (int unsigned source = 0; source < BANKS; source++) begin
         if (response_to_flush[source]) begin
           flush_got_q[source] <= 1'b1;
-          flush_counts_q[source] <= response_counts[source];
           flush_pending_q[source] <= 1'b0;
         end else if (absorb) begin
           flush_got_q[source] <= entry_got_q[absorb_entry][source];
-          flush_counts_q[source] <= entry_counts_q[absorb_entry][source];
           flush_pending_q[source] <= entry_requested_q[absorb_entry][source]
               && !entry_got_q[absorb_entry][source];
         end
@@ -400,8 +394,7 @@ module ery_export #(
 
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         if (flush_rsp_valid[lane]) begin
-          flush_lane_done_q[lane]   <= 1'b1;
-          flush_lane_counts_q[lane] <= flush_rsp[lane];
+          flush_lane_done_q[lane] <= 1'b1;
         end
       end
 
@@ -410,11 +403,6 @@ module ery_export #(
       end
       if (total_valid && total_side.flush) begin
         flush_result_q <= 1'b1;
-        flush_result_counts_q <= '{
-            error: record_out.error,
-            packets: record_out.packets,
-            bytes: record_out.bytes
-        };
       end
 
       if (flush_done) begin
@@ -428,19 +416,46 @@ module ery_export #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (flush_opens) begin
+      flush_flow_q <= flush_open_flow;
+    end
+    for (int unsigned source = 0; source < BANKS; source++) begin
+      if (response_to_flush[source]) begin
+        flush_counts_q[source] <= response_counts[source];
+      end else if (absorb) begin
+        flush_counts_q[source] <= entry_counts_q[absorb_entry][source];
+      end
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (flush_rsp_valid[lane]) begin
+        flush_lane_counts_q[lane] <= flush_rsp[lane];
+      end
+    end
+    if (total_valid && total_side.flush) begin
+      flush_result_counts_q <= '{
+          error: record_out.error,
+          packets: record_out.packets,
+          bytes: record_out.bytes
+      };
+    end
+  end
+
   assign flush_push = flush_open_q && !flush_summing_q && (&flush_lane_done_q)
       && (flush_pending_q == '0);
   assign flush_done = flush_result_q && (flush_wait_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_done_valid  <= 1'b0;
-      flush_done_counts <= '0;
+      flush_done_valid <= 1'b0;
     end else begin
       flush_done_valid <= flush_done;
-      if (flush_done) begin
-        flush_done_counts <= flush_result_counts_q;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush_done) begin
+      flush_done_counts <= flush_result_counts_q;
     end
   end
 
