@@ -133,12 +133,8 @@ module ery_export_write #(
   assign page_sum = {1'b0, exp_base[HIGH_LSB-1:PAGE_SHIFT]}
       + {1'b0, out_head.index[INDEX_W-1:PAGE_ENTRIES_W]};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_high_next_q <= '0;
-    end else begin
-      base_high_next_q <= exp_base[ADDR_W-1:HIGH_LSB] + 1'b1;
-    end
+  always_ff @(posedge clk) begin
+    base_high_next_q <= exp_base[ADDR_W-1:HIGH_LSB] + 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,14 +213,16 @@ module ery_export_write #(
       bready_q <= 1'b0;
       record_written <= 1'b0;
       write_error <= 1'b0;
-      write_error_flow <= '0;
     end else begin
       bready_q <= 1'b1;
       record_written <= b_take;
       write_error <= b_take && m_b.resp[1];
-      if (b_take) begin
-        write_error_flow <= sent_head;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      write_error_flow <= sent_head;
     end
   end
 
