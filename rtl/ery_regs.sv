@@ -218,15 +218,19 @@ module ery_regs #(
     if (!rst_n) begin
       read_ready_q <= 1'b0;
       rvalid_q <= 1'b0;
-      rdata_q <= '0;
     end else begin
       read_ready_q <= s_axil_arvalid && !read_ready_q && !rvalid_q;
       if (read_fire) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= read_value;
       end else if (s_axil_rready) begin
         rvalid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      rdata_q <= read_value;
     end
   end
 
