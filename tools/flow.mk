@@ -23,14 +23,16 @@ ELAB_OPTIONS := --rules chip --no-latches --portable \
   $(MACRO_MODELS:%=--ours %) $(MACRO_NAMES:%=--blackbox %)
 
 elab: filelist
-	@$(MAKE) --no-print-directory -j $(words $(ELAB_RUNS)) $(ELAB_RUNS)
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(ELAB_RUNS); status=$$?; \
+	$(call took,time: elab); exit $$status
 	@echo "elab: clean at SIZE $(SIZES)"
 
 $(ELAB_RUNS): elab-%: filelist
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab: gatesyn lint, $(TOP) SIZE=$*"
-	@$(GATESYN) lint --top $(TOP) -G SIZE=$* $(ELAB_OPTIONS) -F $(RTL_LIST) \
-	  > $(ELAB_DIR)/size$*.log 2>&1 || { cat $(ELAB_DIR)/size$*.log; exit 1; }
+	@start=$$(date +%s); $(GATESYN) lint --top $(TOP) -G SIZE=$* $(ELAB_OPTIONS) -F $(RTL_LIST) \
+	  > $(ELAB_DIR)/size$*.log 2>&1; status=$$?; \
+	[ $$status = 0 ] || cat $(ELAB_DIR)/size$*.log; $(call took,elab: SIZE=$* took); exit $$status
 	@grep -E '^(Warning|ERROR)' $(ELAB_DIR)/size$*.log || true
 
 .PHONY: $(ELAB_RUNS)
