@@ -6,6 +6,22 @@ BUILD := build
 TOP := ery_pce_top
 PYTHON ?= python3
 
+# one job server for the whole run, so that the targets given together share its slots; -j on the command
+# line sets another size
+TEST_JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(TEST_JOBS)
+endif
+
+# wall and CPU seconds of what the recipe line has run since $$start; the CPU time is that of every
+# finished child, sub-makes and their jobs included
+define took
+times > $${TMPDIR:-/tmp}/ery-times.$$$$; \
+awk -v label="$(1)" -v wall=$$(( $$(date +%s) - start )) 'END { split($$1, user, "m"); split($$2, kernel, "m"); \
+  printf "%s %d s, %.0f s of CPU\n", label, wall, user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' \
+  $${TMPDIR:-/tmp}/ery-times.$$$$; rm -f $${TMPDIR:-/tmp}/ery-times.$$$$
+endef
+
 # shipped builds: full size (0) and the reduced simulation and layout size (1)
 SIZES := 0 1
 SYNTH_SIZE := 0
@@ -56,34 +72,36 @@ filelist:
 LINT_DIR := $(BUILD)/lint
 LINT_RUNS := $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size))
 
-# the runs are independent, and the full-size Verilator run alone takes minutes
 lint: filelist
-	@$(MAKE) --no-print-directory -j $(words $(LINT_RUNS)) $(LINT_RUNS)
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(LINT_RUNS); status=$$?; \
+	$(call took,time: lint); exit $$status
 	@echo "lint: clean at SIZE $(SIZES)"
 
 $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: filelist
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: verilator, $(TOP) SIZE=$*"
-	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GSIZE=$* $(VERILATOR_WAIVERS) \
-	  $(MACRO_MODELS:%=-v %) -F $(RTL_LIST) > $(LINT_DIR)/verilator-$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/verilator-$*.log; exit 1; }
+	@start=$$(date +%s); $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GSIZE=$* $(VERILATOR_WAIVERS) \
+	  $(MACRO_MODELS:%=-v %) -F $(RTL_LIST) > $(LINT_DIR)/verilator-$*.log 2>&1; status=$$?; \
+	[ $$status = 0 ] || cat $(LINT_DIR)/verilator-$*.log; $(call took,lint: verilator SIZE=$* took); exit $$status
 
 $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: slang, $(TOP) SIZE=$*"
-	@$(SLANG) --top $(TOP) -G SIZE=$* -Wextra -Werror -f $(SLANG_WAIVERS) \
-	  $(MACRO_MODELS:%=-v %) -F $(RTL_LIST) > $(LINT_DIR)/slang-$*.log 2>&1 \
-	  || { cat $(LINT_DIR)/slang-$*.log; exit 1; }
+	@start=$$(date +%s); $(SLANG) --top $(TOP) -G SIZE=$* -Wextra -Werror -f $(SLANG_WAIVERS) \
+	  $(MACRO_MODELS:%=-v %) -F $(RTL_LIST) > $(LINT_DIR)/slang-$*.log 2>&1; status=$$?; \
+	[ $$status = 0 ] || cat $(LINT_DIR)/slang-$*.log; $(call took,lint: slang SIZE=$* took); exit $$status
 
 .PHONY: $(LINT_RUNS)
 
-# mutants of every unit whose tests pass; each row runs on a copy of the repository
+# mutants of every unit whose tests pass; each row runs on a copy of the repository, and the runs take
+# their slots from the job server
 MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs
 
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	$(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants --jobs $(TEST_JOBS) \
-	  --results $(BUILD)/mutants/results.tsv
+	+@start=$$(date +%s); $(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
+	  --jobs $(TEST_JOBS) --results $(BUILD)/mutants/results.tsv; status=$$?; \
+	$(call took,time: mutants); exit $$status
 
 # murphi models, outside CI
 model:

@@ -9,7 +9,6 @@ COVERAGE_DIR := $(abspath $(BUILD))/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_BUILD_DIR := $(abspath $(BUILD))/verilator
-VERILATOR_BUILD_JOBS ?= 4
 # -O1 in place of Verilator's -Os, which takes the C++ compiler far longer on the generated model of the top
 VERILATOR_OPT_FAST ?= -O1
 
@@ -23,18 +22,21 @@ COCOTB_VERILATOR_MAIN = $(eval COCOTB_VERILATOR_MAIN := $$(shell cocotb-config -
 VERILATOR_SIM_OPTIONS := --assert --timing -Wno-fatal --output-split-cfuncs 2000 --timescale 1ns/1ps \
   --coverage-line --output-groups 0 dv/coverage/coverage.vlt
 
-# $(1) key, $(2) a suite of it
+# $(1) key, $(2) a suite of it; the C++ build is a sub-make, so that its compiles take slots of the job server
 define verilator_build_rule
 $(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) dv/coverage/coverage.vlt $(RTL_LIST)
 	@mkdir -p $(VERILATOR_BUILD_DIR)/$(1)
 	@echo "verilator: building $($(2)_TOPLEVEL) $($(2)_PARAMS), log in $(VERILATOR_BUILD_DIR)/$(1)/build.log"
-	@$(VERILATOR) -cc --exe --build --build-jobs $(VERILATOR_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VERILATOR_OPT_FAST)" \
+	@start=$$$$(date +%s); $(VERILATOR) -cc --exe \
 	  -Mdir $(VERILATOR_BUILD_DIR)/$(1) --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
 	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
 	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $$(COCOTB_VERILATOR_MAIN) \
 	  > $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1 \
-	  || { tail -30 $(VERILATOR_BUILD_DIR)/$(1)/build.log; rm -f $$@; exit 1; }
+	  && $$(MAKE) --no-print-directory -C $(VERILATOR_BUILD_DIR)/$(1) -f Vtop.mk OPT_FAST=$(VERILATOR_OPT_FAST) \
+	  >> $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1; status=$$$$?; \
+	[ $$$$status = 0 ] || { tail -30 $(VERILATOR_BUILD_DIR)/$(1)/build.log; rm -f $$@; }; \
+	$$(call took,verilator: $($(2)_TOPLEVEL) $($(2)_PARAMS) built in); exit $$$$status
 endef
 $(foreach key,$(VERILATOR_KEYS),$(eval $(call verilator_build_rule,$(key),$(firstword $(foreach suite,$(SUITES),$(if $(filter $(key),$(call verilator_key,$(suite))),$(suite)))))))
 
@@ -50,11 +52,12 @@ COVERAGE_RUNS := $(addprefix coverage-,$(COVERAGE_SUITES))
 
 coverage: filelist
 	@rm -rf $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(COVERAGE_RUNS)
-	@$(PYTHON) -m dv.coverage.report --runs $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(COVERAGE_RUNS) \
+	  && $(PYTHON) -m dv.coverage.report --runs $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
 	  --top-suites "$(foreach suite,$(COVERAGE_SUITES),$(if $(filter $(TOP),$($(suite)_TOPLEVEL)),$(suite)))" \
 	  --rtl "$(RTL_FILES)" --exclusions $(COVERAGE_EXCLUSIONS) --merge-tool $(VERILATOR_COVERAGE) \
-	  --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN)
+	  --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN); status=$$?; \
+	$(call took,time: coverage); exit $$status
 
 $(foreach suite,$(SUITES),$(eval coverage-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop))
 $(if $(filter verilator,$(SIM)),$(foreach suite,$(ALL_SUITES),$(eval suite-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop)))
@@ -62,6 +65,6 @@ $(if $(filter verilator,$(SIM)),$(foreach suite,$(ALL_SUITES),$(eval suite-$(sui
 $(COVERAGE_RUNS): coverage-%:
 	@mkdir -p $(COVERAGE_DIR)/$*
 	@echo "coverage: $* on Verilator"
-	@$(call verilator_run,$*,$(COVERAGE_DIR)/$*)
+	@start=$$(date +%s); $(call verilator_run,$*,$(COVERAGE_DIR)/$*); $(call took,coverage: $* took)
 
 .PHONY: coverage $(COVERAGE_RUNS)

@@ -1,5 +1,4 @@
 SEED ?= 1
-TEST_JOBS ?= $(shell nproc)
 
 # suites: <name>_MODULE (a Python module below the repository), <name>_TOPLEVEL, <name>_PARAMS of the
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
@@ -205,8 +204,9 @@ test: filelist
 	@for name in $(foreach part,$(TOP_PARTS),$($(part)_TESTS)); do \
 	  grep -q "^class $$name(" $(subst .,/,$(top_MODULE)).py || { echo "test: $$name is no test of $(top_MODULE)"; exit 1; }; \
 	done
-	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix suite-,$(TESTS))
-	@$(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS)
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(addprefix suite-,$(TESTS)) \
+	  && $(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS); status=$$?; \
+	$(call took,time: test); exit $$status
 
 $(SUITE_RUNS): suite-%:
 	@[ -n "$($*_MODULE)" ] && [ -n "$($*_TOPLEVEL)" ] || { echo "test: suite $* lacks a module or toplevel"; exit 1; }
@@ -214,7 +214,7 @@ $(SUITE_RUNS): suite-%:
 	@mkdir -p $(SIM_DIR)/$*
 	@rm -f $(SIM_DIR)/$*/results.xml $(SIM_DIR)/$*/rc
 	@echo "test: $* on $(SIM)"
-	@$(call sim_$(SIM),$*,$(SIM_DIR)/$*)
+	@start=$$(date +%s); $(call sim_$(SIM),$*,$(SIM_DIR)/$*); $(call took,test: $* on $(SIM) took)
 
 .PHONY: $(SUITE_RUNS)
 

@@ -6,15 +6,15 @@ FORMAL_LONG_PROOFS := ery_stats_unbounded
 FORMAL_PROOFS := $(filter-out $(if $(FORMAL_LONG),,$(FORMAL_LONG_PROOFS)), \
   $(basename $(notdir $(sort $(wildcard dv/formal/*.sby)))))
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))
-FORMAL_JOBS ?= $(TEST_JOBS)
 FORMAL_WALL_S ?= 900
 
 .PHONY: formal $(FORMAL_RUNS)
 
 formal:
 	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proofs in dv/formal"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(FORMAL_RUNS) || true
-	@$(PYTHON) dv/formal/summary.py $(FORMAL_DIR) $(FORMAL_PROOFS)
+	@start=$$(date +%s); $(MAKE) --no-print-directory -k $(FORMAL_RUNS); \
+	$(PYTHON) dv/formal/summary.py $(FORMAL_DIR) $(FORMAL_PROOFS); status=$$?; \
+	$(call took,time: formal); exit $$status
 
 # abc hangs where TMPDIR is a long path, so the proofs run with /tmp
 $(FORMAL_RUNS): formal-%:
