@@ -4,9 +4,11 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 from pathlib import Path
 
 from .draw import HERE, REPO, TABLE, read_table, write_table
@@ -19,6 +21,33 @@ RESULTS_TITLE = ("# Outcome of the last run of each mutant in mutants.tsv. A mut
                  "# on the unchanged RTL fails, or the testbench's cycle watchdog fires. A build error or a\n"
                  "# wall-clock time-out is never a kill.")
 IGNORED = shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build", "results.xml")
+
+
+class JobSlots:
+    """Slots for the runs. Under a parallel make they are its job server's, so the mutants share the cores
+    with the targets that run beside them; otherwise there are `count` of them."""
+
+    def __init__(self, count):
+        self.fifo = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.partition(":")[2], os.O_RDWR)
+        # make gives each of its jobs one slot without a token, and this process is one job
+        self.own = threading.Semaphore(1 if self.fifo is not None else count)
+
+    @contextmanager
+    def slot(self):
+        if self.own.acquire(blocking=self.fifo is None):
+            try:
+                yield
+            finally:
+                self.own.release()
+            return
+        token = os.read(self.fifo, 1)
+        try:
+            yield
+        finally:
+            os.write(self.fifo, token)
 
 
 def locate(lines, row):
@@ -98,28 +127,33 @@ def baseline(name, args):
     suite, tests = split_test(name)
     label = suite + ("-" + hashlib.sha1(name.encode()).hexdigest()[:8] if tests else "")
     work = Path(args.build) / f"baseline-{label}"
-    prepare(work)
-    cases, rc, _ = suite_run(name, work, args)
+    with args.slots.slot():
+        prepare(work)
+        cases, rc, _ = suite_run(name, work, args)
     if not cases:
         raise SystemExit(f"baseline of suite {name} left no results; see {work / 'log.txt'}")
     passing = {test for test, failure in cases.items() if failure is None}
-    return {"passing": passing, "failing": sorted(set(cases) - passing), "rc": rc}
+    failing = sorted(set(cases) - passing)
+    print(f"baseline  {name}: {len(passing)} tests pass, failing: {', '.join(failing) or 'none'}", flush=True)
+    return {"passing": passing, "failing": failing, "rc": rc}
 
 
 def mutant(row, base, args):
     """Outcome and detail of one row."""
+    base = base.result()
     if not base["passing"]:
         return "not run", "no test of the suite passes without the fault"
     work = Path(args.build) / row["id"]
-    prepare(work)
-    line = apply(row, work / "tree")
-    if line is None:
-        return "line gone", f"{row['file']} has no line '{row['old'].strip()}'"
-    moved = f"applied at line {line}; " if line != int(row["line"]) else ""
-    try:
-        cases, rc, sim_log = suite_run(row["test"], work, args)
-    except subprocess.TimeoutExpired:
-        return "timeout", f"{moved}no verdict within {args.timeout:.0f} s"
+    with args.slots.slot():
+        prepare(work)
+        line = apply(row, work / "tree")
+        if line is None:
+            return "line gone", f"{row['file']} has no line '{row['old'].strip()}'"
+        moved = f"applied at line {line}; " if line != int(row["line"]) else ""
+        try:
+            cases, rc, sim_log = suite_run(row["test"], work, args)
+        except subprocess.TimeoutExpired:
+            return "timeout", f"{moved}no verdict within {args.timeout:.0f} s"
     if cases is None:
         # cocotb logs through its regression manager once the design has elaborated
         if "cocotb.regression" not in sim_log:
@@ -217,12 +251,14 @@ def main(argv=None):
 
     waivers = read_waivers()
     start = time.time()
+    args.slots = JobSlots(args.jobs)
     tests = sorted({row["test"] for row in rows})
+    # every baseline is queued ahead of the rows that wait for it, so a waiting row never holds back a baseline
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = dict(zip(tests, pool.map(lambda name: baseline(name, args), tests)))
-        for name, base in bases.items():
-            print(f"baseline  {name}: {len(base['passing'])} tests pass, failing: {', '.join(base['failing']) or 'none'}")
-        outcomes = dict(zip((row["id"] for row in rows), pool.map(lambda row: mutant(row, bases[row["test"]], args), rows)))
+        futures = {name: pool.submit(baseline, name, args) for name in tests}
+        runs = {row["id"]: pool.submit(mutant, row, futures[row["test"]], args) for row in rows}
+        bases = {name: future.result() for name, future in futures.items()}
+        outcomes = {key: future.result() for key, future in runs.items()}
     for key, (outcome, detail) in outcomes.items():
         if outcome == "survived" and key in waivers:
             outcomes[key] = ("survived (waived)", waivers[key])
