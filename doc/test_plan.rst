@@ -388,7 +388,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - stamps past 65,536, LANE_TOKENS of both lanes rising by exactly the tokens issued while both
        outputs are stalled, keys held in flight through the stall, LIVE_MASK0 and LIVE_MASK1 after the
        swap
-     - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
+     - the token stamp of both lanes' admission units planted 1,024 below 65,536 while no token is in
+       flight, and the model given as many tree-map writes that leave the live mask unchanged, then
+       2,048 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
    * - ``regs``

@@ -2,6 +2,7 @@ import copy
 import random
 
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from dv.builder import Builder
 from dv.gen.mixes import generate
@@ -12,8 +13,10 @@ from dv.model import regs as regmap
 from dv.model.formats import OverflowEntry, pack_key
 from dv.model.validate import (BUILD_COMPLETE, READ_LEVEL_COUNTER, READ_LEVEL_LEAF, READ_LEVEL_MAP,
                                READ_LEVEL_OVERFLOW, check_command)
+from dv.model.tables import token_of
 from dv.tb import EryTest
 from dv.tb.axil import RegAccess
+from dv.tb.cover_probes import find_units
 from dv.tb.readback import ReadBuffers
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import InRuleKeys, RuleKeys
@@ -1516,11 +1519,11 @@ class LaneDriftTest(EryTest):
 
 @pyuvm.test()
 class StampWrapTest(EryTest):
-    """More than 65,536 tree-map writes admitted in both lanes during one output stall, the last of them
-    a swap that changes answers, then keys checked at their 32-bit stamps."""
+    """Tree-map writes admitted in both lanes during one output stall carry the token stamps past 65,536,
+    the last of them a swap that changes answers, then keys checked at their 32-bit stamps."""
 
-    budget = 220_000
-    tokens = 65_600
+    tokens = 2_048
+    wrap = 1 << 16
 
     async def scenario(self, env):
         bench = env.bench
@@ -1537,6 +1540,21 @@ class StampWrapTest(EryTest):
         spare = env.cfg.spare
         other = Rule(env.cfg.flows - 1, rule.value, rule.lengths)
         await env.load([slot_write(spare, 0, 0, other), node_write(spare, 0, 0, Node(NodeKind.LEAF, 0, 0, 0))])
+
+        # Both lanes' token stamps are planted so that the stall's writes cross 65,536 halfway, and the model
+        # takes as many tree-map writes that leave the live mask as it is. Issuing them all would take
+        # 65,536 tokens of simulation.
+        await env.bench.wait(2 * env.cfg.token_fifo_depth + 64)
+        skipped = self.wrap - self.tokens // 2 - env.host.tokens
+        admits = find_units(env.dut)["admit"]
+        bench.check(len(admits) == 2, "the admission units of both lanes were not found below the top")
+        await FallingEdge(env.dut.clk)
+        for lane in range(2):
+            admits[lane].stamp_q.value = env.host.tokens + skipped
+        env.host.model.tokens.extend([token_of(map_write(env.cfg.reset_live_mask))] * skipped)
+        env.ledger.doorbell(bench.cycle, skipped)
+        await bench.wait(2)
+
         keys = InRuleKeys([rule])
         gates = [OutputGate(), OutputGate()]
         for source, monitor, gate in zip(env.sources, env.monitors, gates):
@@ -1557,9 +1575,10 @@ class StampWrapTest(EryTest):
         while True:
             await bench.wait(2000)
             previous, tokens = tokens, await lane_tokens(env)
-            if all(count == total for count in tokens):
+            if all(count == total - skipped for count in tokens):
                 break
-            bench.check(min(tokens) > min(previous), f"LANE_TOKENS stuck at {tokens}, {total} tokens issued")
+            bench.check(min(tokens) > min(previous),
+                        f"LANE_TOKENS stuck at {tokens}, {total - skipped} tokens issued")
         during = [after - earlier for after, earlier in zip(tokens, before)]
         stuck = [board.outstanding for board in env.scoreboards]
         self.logger.info("measured: %s tokens admitted during the stall, %d cycles, keys held %s", during,
@@ -1567,6 +1586,7 @@ class StampWrapTest(EryTest):
         bench.check(all(count == self.tokens for count in during) and total - start == self.tokens,
                     f"LANE_TOKENS rose by {during} during the stall, {self.tokens} tree-map writes were issued")
         bench.check(all(stuck), f"keys held in the lanes during the stall {stuck}")
+        bench.check(start < self.wrap < total, f"the stall's writes took the stamp from {start} to {total}")
         masks = [await env.regs.read(regmap.LIVE_MASK0), await env.regs.read(regmap.LIVE_MASK1)]
         bench.check(masks == [swapped, swapped], f"LIVE_MASK0 and LIVE_MASK1 read {masks}, expected {swapped:#x}")
 
