@@ -92,8 +92,9 @@ pnr: filelist
 	@cmp -s $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST) || cp $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST)
 	@cmp -s $(SDC) $(PNR_SDC) || cp $(SDC) $(PNR_SDC)
 	@echo "pnr: laypnr under $(FLOW_HOME), $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
+	@# one stage at a time, each on PNR_THREADS threads, rather than on the slots of the job server
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	$(MAKE) --no-print-directory -j 1 -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
 	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(TOP).v -o $(PNR_NETLIST) -o $(PNR_SDC) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
