@@ -37,6 +37,9 @@ MACRO_NAMES := $(filter fakeram% fakeregfile%,$(basename $(notdir $(MACRO_MODELS
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_WAIVERS := rtl/ery_pce.vlt
+# Verilator runs its optimizing passes even with --lint-only. The DFG peephole pass is one of them, and took
+# two thirds of the lint's CPU time at both sizes.
+VERILATOR_LINT_OPTIONS := -fno-dfg-peephole
 SLANG_WAIVERS := rtl/ery_pce.slang
 
 .PHONY: help lint elab test mutants model synth clean filelist
@@ -80,7 +83,8 @@ lint: filelist
 $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: filelist
 	@mkdir -p $(LINT_DIR)
 	@echo "lint: verilator, $(TOP) SIZE=$*"
-	@start=$$(date +%s); $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GSIZE=$* $(VERILATOR_WAIVERS) \
+	@start=$$(date +%s); $(VERILATOR) --lint-only -Wall $(VERILATOR_LINT_OPTIONS) --top-module $(TOP) -GSIZE=$* \
+	  $(VERILATOR_WAIVERS) \
 	  $(MACRO_MODELS:%=-v %) -F $(RTL_LIST) > $(LINT_DIR)/verilator-$*.log 2>&1; status=$$?; \
 	[ $$status = 0 ] || cat $(LINT_DIR)/verilator-$*.log; $(call took,lint: verilator SIZE=$* took); exit $$status
 
