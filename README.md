@@ -81,8 +81,12 @@ This is the command that `.ci/run` runs.
 | `formal` | the SymbiYosys proofs of `dv/formal` at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile` |
 
-`SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. `TEST_JOBS`
-sets the number of suites that run at once (all cores unless given). Outside CI, `make model` runs the
+`SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. Make runs
+`TEST_JOBS` jobs at once (the core count unless given, or `-j`), and the targets named in one call share
+them, so `.ci/run` runs all six side by side. The C++ compiles of the Verilator builds and the mutant runs
+take their slots from the same job server. Each job prints its wall time and the CPU time of its
+processes when it ends, and each target prints the same for all of its jobs on a line that begins with
+`time:`. Outside CI, `make model` runs the
 three Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` synthesizes and
 lays out the reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
 `pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack.
