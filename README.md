@@ -127,6 +127,8 @@ full size.
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
+| CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not measured on eight free cores since the targets share one job server | `.ci/run` |
+| CI run as above, held to two cores | under 90 minutes | not met: after 65 minutes of a run made before the lint change, `formal`, `lint` and `elab` had passed, 7 of 30 `test` suites, the 20 mutant baselines and 45 of 62 mutant rows had run, and `coverage` had not started (see known issues) | `taskset -c 0,1 .ci/run` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
@@ -172,13 +174,14 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
   example showed. Two more are the arms at which the scrubber's 32-bit elapsed and waiting times stop at
   their largest value, which no test reaches in simulation time.
-- CI time: `.ci/run` has not been timed in one piece since `coverage` and `formal` joined it, and it is
-  expected to take well over the half hour that CI aims at on eight cores. On a quiet machine with eight
-  cores, `lint` and `elab` took 9.5 minutes one after the other (the Verilator lint of the full-size top
-  alone 6.5 minutes, and the two now run side by side), and `test` 15 minutes, set by `StampWrapTest`
-  in `top_1`. `coverage` took 41.5 minutes with five jobs and `mutants` 19.6 minutes with three jobs,
-  the two side by side, and `formal` about a minute.
-  On two cores the run may pass the two hours of CI's limit.
+- CI time: every target of `.ci/run` shares one job server, and `StampWrapTest` starts its token stamps
+  near 65,536 instead of issuing 65,600 writes, which took it from about 15 minutes to 66 s of CPU. On
+  two cores the run is still slower than the 90 minutes it aims at. In a run held to two cores on a
+  machine loaded by other work, `formal` took 416 s of CPU, `lint` 919 s (240 s for the two Verilator
+  runs once the DFG peephole pass was turned off, measured after that run), `elab` 20 s, and the first
+  seven `test` suites 1,803 s, of which `protect` took 405 s and `top_2` 363 s. The mutant runs are the
+  largest share, at about a minute each for 62 rows and 20 baselines. The Verilator build of the reduced
+  top took 1,067 s of CPU on its own. The eight-core figure has not been measured since the change.
 - A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
   holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
   after it is accepted and holds a new entry only from three cycles after its event arrived. The unit
