@@ -11,6 +11,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_BUILD_DIR := $(abspath $(BUILD))/verilator
 # -O1 in place of Verilator's -Os, which takes the C++ compiler far longer on the generated model of the top
 VERILATOR_OPT_FAST ?= -O1
+# every build compiles the same runtime files, so the C++ goes through a compiler cache kept in the build folder
+VERILATOR_OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # one Verilator build per toplevel, parameters and start state, shared by every suite that names it
 verilator_key = $($(1)_TOPLEVEL)$(subst =,,$(addprefix _,$($(1)_PARAMS)))$(if $($(1)_RANDOM_INIT),_random)
@@ -33,7 +36,7 @@ $(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) d
 	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
 	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $$(COCOTB_VERILATOR_MAIN) \
 	  > $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1 \
-	  && $$(MAKE) --no-print-directory -C $(VERILATOR_BUILD_DIR)/$(1) -f Vtop.mk OPT_FAST=$(VERILATOR_OPT_FAST) \
+	  && $$(MAKE) --no-print-directory -C $(VERILATOR_BUILD_DIR)/$(1) -f Vtop.mk OPT_FAST=$(VERILATOR_OPT_FAST) OBJCACHE=$(VERILATOR_OBJCACHE) \
 	  >> $(VERILATOR_BUILD_DIR)/$(1)/build.log 2>&1; status=$$$$?; \
 	[ $$$$status = 0 ] || { tail -30 $(VERILATOR_BUILD_DIR)/$(1)/build.log; rm -f $$@; }; \
 	$$(call took,verilator: $($(2)_TOPLEVEL) $($(2)_PARAMS) built in); exit $$$$status
