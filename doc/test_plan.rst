@@ -1858,8 +1858,9 @@ fault from a fixed list of operators, and later draws only add rows. A row whose
 table and one row is drawn in its place, as M05, M09, M15, M18 and M49 did. Rows M56 to M70 cover the
 parser, the overflow table, read-back, the mask FIFO and the registers, and name the unit suites of the
 first four and the ``regs`` suite. ``python3 -m dv.mutants.run`` applies each fault to its own copy of
-the repository and runs that test, and ``make mutants`` runs every row. ``dv/mutants/results.tsv`` keeps
-the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
+the repository and runs that test, and ``make mutants`` runs every row. The run of a row stops once one
+more test has failed than without the fault (``COCOTB_MAX_FAILURES``), because one test that passes
+without the fault and fails with it kills the fault. The results name that test. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
 proved equivalent, or waived with a reason, at most two.
 
 Models and proofs

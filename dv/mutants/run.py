@@ -20,6 +20,7 @@ RESULT_COLUMNS = ("id", "test", "outcome", "detail")
 RESULTS_TITLE = ("# Outcome of the last run of each mutant in mutants.tsv. A mutant is killed when a test that passes\n"
                  "# on the unchanged RTL fails, or the testbench's cycle watchdog fires. A build error or a\n"
                  "# wall-clock time-out is never a kill.")
+STOPPED = "Regression stopped after"
 IGNORED = shutil.ignore_patterns(".git", "build", "__pycache__", "sim_build", "results.xml")
 
 
@@ -93,15 +94,18 @@ def split_test(test):
     return suite, [name for name in names.split("+") if name]
 
 
-def suite_run(test, work, args):
+def suite_run(test, work, args, max_failures=0):
     """Run one suite, or the named tests of it, in the copy at `work`; returns (cases or None, exit code,
-    log text)."""
+    log text). With max_failures, the run stops once that many tests have failed."""
     name, tests = split_test(test)
     command = ["make", "--no-print-directory", f"suite-{name}", f"SEED={args.seed}", "BUILD=build"]
     if args.sim:
         command.append(f"SIM={args.sim}")
     env = dict(os.environ)
     env.pop("COCOTB_TEST_FILTER", None)
+    env.pop("COCOTB_MAX_FAILURES", None)
+    if max_failures:
+        env["COCOTB_MAX_FAILURES"] = str(max_failures)
     if tests:
         env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + ")$"
     with open(work / "log.txt", "w") as log:
@@ -150,8 +154,10 @@ def mutant(row, base, args):
         if line is None:
             return "line gone", f"{row['file']} has no line '{row['old'].strip()}'"
         moved = f"applied at line {line}; " if line != int(row["line"]) else ""
+        # a kill needs one failing test that passes without the fault, so the run stops at the first failure
+        # past the baseline's own
         try:
-            cases, rc, sim_log = suite_run(row["test"], work, args)
+            cases, rc, sim_log = suite_run(row["test"], work, args, max_failures=len(base["failing"]) + 1)
         except subprocess.TimeoutExpired:
             return "timeout", f"{moved}no verdict within {args.timeout:.0f} s"
     if cases is None:
@@ -159,7 +165,9 @@ def mutant(row, base, args):
         if "cocotb.regression" not in sim_log:
             return "does not build", f"{moved}see {work / 'log.txt'}"
         return "no result", f"{moved}the simulator stopped without results; see {work / 'log.txt'}"
-    failed = sorted(test for test in base["passing"] if cases.get(test, "missing") is not None)
+    # the regression manager reports the tests left out after the stop as failed, and they count for nothing
+    stopped = {test for test, failure in cases.items() if STOPPED in (failure or "")}
+    failed = sorted(test for test in base["passing"] - stopped if cases.get(test, "missing") is not None)
     if any("watchdog" in (cases.get(test) or "").lower() for test in failed):
         return "killed (watchdog)", moved + ", ".join(failed)
     if failed:
