@@ -182,6 +182,11 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   seven `test` suites 1,803 s, of which `protect` took 405 s and `top_2` 363 s. The mutant runs are the
   largest share, at about a minute each for 62 rows and 20 baselines. The Verilator build of the reduced
   top took 1,067 s of CPU on its own. The eight-core figure has not been measured since the change.
+  The Verilator builds now compile through ccache. Of two unit builds made one after the other
+  (`ery_axi_wr_arb_tb`, then `ery_err_log_tb`), the second took 10 s of CPU with the cache and 51 s
+  without. A mutant row's run now stops once one more test has failed than without the fault. Rows M03,
+  M07 and M10 with the baseline of their `top` tests took 118 s of CPU this way and 162 s running every
+  test (`python3 -m dv.mutants.run M03 M07 M10 --jobs 2`).
 - A write to `ELOG_POP` accepted in the arrival cycle of an event, or in the cycle after, while the log
   holds no other entry, is ignored, and the event's entry stays. The error log sees the pop one cycle
   after it is accepted and holds a new entry only from three cycles after its event arrived. The unit
