@@ -388,7 +388,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - stamps past 65,536, LANE_TOKENS of both lanes rising by exactly the tokens issued while both
        outputs are stalled, keys held in flight through the stall, LIVE_MASK0 and LIVE_MASK1 after the
        swap
-     - 65,600 tree-map writes during one output stall of both lanes, the last of them making the spare
+     - the token stamp of both lanes' admission units planted 1,024 below 65,536 while no token is in
+       flight, and the model given as many tree-map writes that leave the live mask unchanged, then
+       2,048 tree-map writes during one output stall of both lanes, the last of them making the spare
        live, which holds a copy of the keys' rule under another flow index, then keys on that rule
      - model, conflict at the final stamp
    * - ``regs``
@@ -1861,8 +1863,9 @@ fault from a fixed list of operators, and later draws only add rows. A row whose
 table and one row is drawn in its place, as M05, M09, M15, M18 and M49 did. Rows M56 to M70 cover the
 parser, the overflow table, read-back, the mask FIFO and the registers, and name the unit suites of the
 first four and the ``regs`` suite. ``python3 -m dv.mutants.run`` applies each fault to its own copy of
-the repository and runs that test, and ``make mutants`` runs every row. ``dv/mutants/results.tsv`` keeps
-the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
+the repository and runs that test, and ``make mutants`` runs every row. The run of a row stops once one
+more test has failed than without the fault (``COCOTB_MAX_FAILURES``), because one test that passes
+without the fault and fails with it kills the fault. The results name that test. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
 proved equivalent, or waived with a reason, at most two.
 
 Models and proofs
