@@ -136,7 +136,8 @@ def read_status(status, burst_errors):
 
 
 # Host memory of a ring: every entry holds its initial value until a write with a good response
-# replaces it. A write with an error response leaves the entry as it was.
+# replaces it. A write with an error response leaves the entry as it was, and the host then writes the
+# phase of the pass it consumes into bit 31 of dw0.
 class RingImage:
     def __init__(self, entries, entry_bytes, initial=b""):
         self.entries = entries
@@ -146,6 +147,11 @@ class RingImage:
     def write(self, index, data, error):
         if not error:
             self.contents[index] = bytes(data)
+
+    def set_phase(self, index, phase):
+        entry = bytearray(self.contents[index])
+        entry[3] = entry[3] & 0x7F | (phase & 1) << 7
+        self.contents[index] = bytes(entry)
 
     def expected(self, index):
         return self.contents[index]

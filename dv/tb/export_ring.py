@@ -1,10 +1,12 @@
 from collections import deque
 from dataclasses import dataclass
 
-from dv.model.stats import EXP_BASE_HI, EXP_BASE_LO, EXP_HEAD, EXP_SIZE, RECORD_BYTES, Record
+from dv.model.regs import INDEX_MASK
+from dv.model.stats import EXP_BASE_HI, EXP_BASE_LO, EXP_HEAD, EXP_SIZE, EXP_TAIL, RECORD_BYTES, Record
 
 from .axil import RegAccess
 from .bench import Agent, Port
+from .ring import LOST, WRITTEN, TailReader, with_phase
 
 AXI_ID_CPL = 1
 AXI_ID_READ = 2
@@ -13,6 +15,7 @@ SIZE_CPL = 4
 SIZE_EXPORT = 5
 SIZE_READ = 5
 FULL_STROBE = (1 << RECORD_BYTES) - 1
+TAIL_INTERVAL = 16
 
 
 @dataclass
@@ -21,13 +24,18 @@ class RecordWrite:
     record: Record
     cycle: int
     failed: bool = False
+    sent: bytes = b""
     kept: bytes = b""
     response: int = -1
+    judged: str = ""
+    found_phase: int = -1
+    phase_written: int = -1
 
 
-# The host side of the export ring. Records are taken in index order by their phase bit, and EXP_HEAD is
-# written back every `head_batch` records or when the ring has gone quiet. With `hold` set the host takes
-# nothing, so the ring fills.
+# The host side of the export ring, which takes records by the rules of the completion ring: EXP_TAIL
+# first, then the entries below it by their phase. It reads EXP_TAIL every 16 cycles, because records
+# come without a request, and writes EXP_HEAD back every `head_batch` records or once it has taken all
+# that were written. With `hold` set the host takes nothing, so the ring fills.
 class ExportRing(Agent):
     def __init__(self, bench, regs, mem, base=0x80000, log2=7, head_batch=8):
         super().__init__(bench)
@@ -36,6 +44,7 @@ class ExportRing(Agent):
         self.base = base
         self.log2 = log2
         self.head_batch = head_batch
+        self.tail_reader = TailReader(regs, EXP_TAIL, interval=TAIL_INTERVAL)
         self.hold = False
         self.on_record = None
         self.enabled = False
@@ -57,8 +66,9 @@ class ExportRing(Agent):
         self.lost = 0
         self.awaiting = deque()
         self.pending = {}
-        # indices whose last write failed, which may still hold this pass's phase
-        self.stale = set()
+        # records that `release` still lets the host take while it holds the ring
+        self.allowance = 0
+        self.tail_reader.reset()
 
     @property
     def size(self):
@@ -104,12 +114,9 @@ class ExportRing(Agent):
             self.fail(f"export record at index {index} has phase {record.phase}, expected {self.write_phase}")
         if record.pad:
             self.fail(f"export record at index {index} has nonzero reserved bits {record.pad:#x}")
-        write = RecordWrite(index, record, cycle, failed=self.mem.write_response != 0)
+        write = RecordWrite(index, record, cycle, failed=self.mem.write_response != 0, sent=bytes(raw))
         if write.failed:
             write.kept = bytes(self.mem.read(addr, RECORD_BYTES))
-            self.stale.add(index)
-        else:
-            self.stale.discard(index)
         self.writes.append(write)
         self.awaiting.append(write)
         self.pending[index] = write
@@ -124,28 +131,55 @@ class ExportRing(Agent):
     def sample(self):
         if not self.enabled or self.bench.in_reset:
             return
-        if not self.hold:
-            while True:
-                data = self.mem.read(self.base + self.head * RECORD_BYTES, RECORD_BYTES)
-                write = self.pending.get(self.head)
-                if write is not None and write.failed:
-                    if write.response < 0:
-                        break
-                    if bytes(data) != write.kept:
-                        self.fail(f"export record {self.head} of flow {write.record.flow}: its write failed, but "
-                                  f"host memory changed from {write.kept.hex()} to {bytes(data).hex()}")
-                    self.lost += 1
-                elif write is None and self.head in self.stale:
-                    break
-                elif (data[3] >> 7) != self.phase:
-                    break
-                self.pending.pop(self.head, None)
-                self.head = (self.head + 1) % self.size
-                if self.head == 0:
-                    self.phase ^= 1
-                self.taken += 1
-                self.taken_since_head += 1
+        taking = not self.hold or self.allowance > 0
+        access = self.tail_reader.step(self.cycle, taking)
+        if access is not None:
+            self._tail_read(access.data & INDEX_MASK)
+        while taking and self.head != self.tail_reader.value:
+            self._take()
+            if self.hold:
+                self.allowance -= 1
+                taking = self.allowance > 0
         self._update_head()
+
+    def _tail_read(self, tail):
+        ahead = (tail - self.head) % self.size
+        for offset in range(ahead):
+            index = (self.head + offset) % self.size
+            write = self.pending.get(index)
+            if write is None or write.response < 0:
+                self.fail(f"EXP_TAIL reads {tail:#x}, past export entry {index}, whose write "
+                          + ("was not seen" if write is None else "has had no response"))
+        self.tail_reader.value = tail
+
+    def _take(self):
+        write = self.pending.pop(self.head)
+        addr = self.base + self.head * RECORD_BYTES
+        data = bytes(self.mem.read(addr, RECORD_BYTES))
+        where = f"export record {self.head} of flow {write.record.flow}"
+        write.found_phase = data[3] >> 7
+        if write.found_phase == self.phase:
+            if write.failed:
+                self.fail(f"{where}: shows the phase of this pass below EXP_TAIL, but its write was answered with "
+                          f"an error, so the host took an old entry for a new one")
+            if data != write.sent:
+                self.fail(f"{where}: host memory holds {data.hex()}, the write carried {write.sent.hex()}")
+            write.judged = WRITTEN
+        else:
+            if not write.failed:
+                self.fail(f"{where}: shows the old phase below EXP_TAIL, but its write was answered OKAY")
+            if data != write.kept:
+                self.fail(f"{where}: its write failed, but host memory changed from {write.kept.hex()} to "
+                          f"{data.hex()}")
+            write.judged = LOST
+            self.mem.write(addr, with_phase(data, self.phase))
+            write.phase_written = self.phase
+            self.lost += 1
+        self.head = (self.head + 1) % self.size
+        if self.head == 0:
+            self.phase ^= 1
+        self.taken += 1
+        self.taken_since_head += 1
 
     def _update_head(self):
         if self.head_access is not None:
@@ -175,16 +209,9 @@ class ExportRing(Agent):
         """Take `count` more records (all written, when None) while holding the rest."""
         if count is None:
             self.hold = False
+            self.allowance = 0
             return
-        for _ in range(count):
-            if self.head == self.write_index:
-                break
-            self.pending.pop(self.head, None)
-            self.head = (self.head + 1) % self.size
-            if self.head == 0:
-                self.phase ^= 1
-            self.taken += 1
-            self.taken_since_head += 1
+        self.allowance = min(self.allowance + count, self.backlog)
 
 
 # The write address and response channels of the AXI4 master. Export records are single 32-byte beats

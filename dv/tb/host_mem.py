@@ -95,6 +95,9 @@ class HostMemory(Agent):
         self.response_hooks = []
         # write address cycle of the burst that the write hooks are handed
         self.write_issued = -1
+        # Write data reaches memory with the write response, the latest that AXI4 allows, so that an
+        # entry read while its write is in flight still shows its old contents.
+        self.land_at_response = True
 
         def port(name):
             return Port(getattr(dut, f"m_axi_{name}"))
@@ -244,8 +247,10 @@ class HostMemory(Agent):
 
         # write response
         if self.b_shown is not None and self.b["ready"].get():
-            awid, _, resp, addr = self.b_queue.popleft()
+            awid, _, resp, addr, stores = self.b_queue.popleft()
             self.b_shown = None
+            for store in stores:
+                self._store(*store)
             for hook in self.response_hooks:
                 hook(awid, addr, resp, self.cycle)
 
@@ -289,6 +294,7 @@ class HostMemory(Agent):
             burst = self.aw_queue.popleft()
             beats = [self.w_beats.popleft() for _ in range(burst.beats)]
             resp = self._response_for(burst)
+            stores = []
             self.write_response = resp
             if resp != RESP_OKAY:
                 self.failed_writes.append((burst, resp, self.cycle))
@@ -307,10 +313,14 @@ class HostMemory(Agent):
                 for hook in self.write_hooks:
                     hook(addr, strb, raw)
                 if resp == RESP_OKAY:
-                    self._store(addr, strb, raw)
+                    stores.append((addr, strb, raw))
+            if not self.land_at_response:
+                for store in stores:
+                    self._store(*store)
+                stores = []
             self.write_response = RESP_OKAY
             self.write_count += 1
-            self.b_queue.append((burst.awid, self.cycle + self.write_latency, resp, burst.addr))
+            self.b_queue.append((burst.awid, self.cycle + self.write_latency, resp, burst.addr, stores))
 
     def _store(self, addr, strb, raw):
         if strb == (1 << DATA_BYTES) - 1:

@@ -12,6 +12,10 @@ OPCODE_OVF_MASK = 0x04
 OPCODE_FLUSH = 0x08
 OPCODE_FENCE = 0x06
 STATUS_COUNT_ERROR = 0x12
+PHASE_BIT = 0x80
+WRITTEN = "written"
+LOST = "lost"
+QUIET_CYCLES = 2
 
 
 @dataclass
@@ -42,6 +46,10 @@ class Expected:
     write_failed: bool = False
     sent: bytes = b""
     kept: bytes = b""
+    # what the host made of the entry by its phase, the phase it found, and the phase it wrote back
+    judged: str = ""
+    found_phase: int = -1
+    phase_written: int = -1
 
     @property
     def opcode(self):
@@ -60,14 +68,66 @@ class Expected:
         return self.opcode == OPCODE_FENCE and self.status == 0
 
 
+# The host's reads of a ring's producer index. A read is posted once the register port has been idle
+# for two cycles, so that it does not land between the back-to-back accesses of a test, or after
+# `patience` cycles of waiting for such a gap.
+class TailReader:
+    def __init__(self, regs, offset, interval=1, patience=64):
+        self.regs = regs
+        self.offset = offset
+        self.interval = interval
+        self.patience = patience
+        self.reset()
+
+    def reset(self):
+        self.access = None
+        self.value = 0
+        self.quiet = 0
+        self.last = None
+        self.blocked_since = None
+
+    # the finished read, if any, and the next one posted when `wanted`
+    def step(self, cycle, wanted):
+        regs = self.regs
+        self.quiet = self.quiet + 1 if regs.current is None and not regs.queue else 0
+        done = None
+        if self.access is not None:
+            if not self.access.done.is_set():
+                return None
+            done, self.access = self.access, None
+            if done.resp != 0:
+                done = None
+        due = wanted and (self.last is None or cycle - self.last >= self.interval)
+        if not due:
+            self.blocked_since = None
+            return done
+        if self.blocked_since is None:
+            self.blocked_since = cycle
+        if self.quiet >= QUIET_CYCLES or cycle - self.blocked_since >= self.patience:
+            self.access = regs.post(RegAccess(False, self.offset))
+            self.last = cycle
+            self.blocked_since = None
+        return done
+
+
+def with_phase(entry, phase):
+    entry = bytearray(entry)
+    entry[3] = entry[3] & ~PHASE_BIT | phase << 7
+    return bytes(entry)
+
+
 # Every entry goes through the model in ring order, which gives the completions it resolves and the
-# tokens it adds. Completions are found by polling host memory for the phase bit, as a driver would.
+# tokens it adds. The host takes completions as a driver must when writes can fail: it reads CPL_TAIL
+# and then only the entries below it, takes an entry with this pass's phase as written and one with the
+# old phase as lost, and writes this pass's phase into a lost entry before it moves on. What the bus
+# monitor saw of each write then checks that judgement.
 class RingDriver(Agent):
     def __init__(self, bench, regs, mem, ledger, host_model, cmd_base=0x10000, cmd_log2=6,
                  cpl_base=0x40000, cpl_log2=8, head_batch=4, inject_en=False):
         super().__init__(bench)
         self.regs = regs
         self.mem = mem
+        self.tail_reader = TailReader(regs, regmap.CPL_TAIL)
         self.ledger = ledger
         self.host_model = host_model
         self.cmd_base = cmd_base
@@ -113,8 +173,7 @@ class RingDriver(Agent):
         self.written = 0
         self.lost = 0
         self.awaiting = deque()
-        # indices whose last write failed, which may still hold this pass's phase
-        self.stale = set()
+        self.tail_reader.reset()
 
     @property
     def cmd_size(self):
@@ -200,7 +259,8 @@ class RingDriver(Agent):
     def sample(self):
         if not self.enabled or self.bench.in_reset:
             return
-        self._poll_completions()
+        self._read_cpl_tail()
+        self._take_completions()
         self._write_commands()
         self._ring_doorbell()
         self._update_cpl_head()
@@ -269,25 +329,46 @@ class RingDriver(Agent):
 
     # completions
 
-    def _poll_completions(self):
-        while self.expected:
-            head = self.expected[0]
-            addr = self.cpl_base + self.cpl_head * CPL_BYTES
-            entry = self.mem.read(addr, CPL_BYTES)
-            if head.write_failed:
-                if head.response < 0:
-                    return
-                self._take_lost(self.expected.popleft(), entry)
-                continue
-            if head.written < 0 and self.cpl_head in self.stale:
-                return
-            if (entry[3] >> 7) != self.cpl_phase:
-                return
+    def _read_cpl_tail(self):
+        access = self.tail_reader.step(self.cycle, bool(self.expected))
+        if access is None:
+            return
+        tail = access.data & regmap.INDEX_MASK
+        ahead = (tail - self.cpl_head) % self.cpl_size
+        if ahead > len(self.expected):
+            self.fail(f"CPL_TAIL reads {tail:#x}, {ahead} entries past the host head {self.cpl_head:#x}, but only "
+                      f"{len(self.expected)} completions are due")
+        for offset in range(ahead):
+            expected = self.expected[offset]
+            if expected.response < 0:
+                self.fail(f"CPL_TAIL reads {tail:#x}, past completion {(self.cpl_head + offset) % self.cpl_size} "
+                          f"for command {expected.cmd_id:#06x}, whose write has had no response")
+        self.tail_reader.value = tail
+
+    def _take_completions(self):
+        while self.cpl_head != self.tail_reader.value:
             expected = self.expected.popleft()
-            self._check_entry(expected, entry)
-            if expected.written < 0:
-                self.fail(f"completion {self.cpl_head} for command {expected.cmd_id:#06x}: found in host memory "
-                          f"but its write was not seen")
+            addr = self.cpl_base + self.cpl_head * CPL_BYTES
+            entry = bytes(self.mem.read(addr, CPL_BYTES))
+            where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
+            expected.found_phase = entry[3] >> 7
+            if expected.found_phase == self.cpl_phase:
+                if expected.write_failed:
+                    self.fail(f"{where}: shows the phase of this pass below CPL_TAIL, but its write was answered "
+                              f"with an error, so the host took an old entry for a new one")
+                expected.judged = WRITTEN
+                self._check_entry(expected, entry)
+            else:
+                if not expected.write_failed:
+                    self.fail(f"{where}: shows the old phase below CPL_TAIL, but its write was answered OKAY")
+                if entry != expected.kept:
+                    self.fail(f"{where}: its write failed, but host memory changed from {expected.kept.hex()} to "
+                              f"{entry.hex()}")
+                expected.judged = LOST
+                self._check_entry(expected, expected.sent)
+                self.mem.write(addr, with_phase(entry, self.cpl_phase))
+                expected.phase_written = self.cpl_phase
+                self.lost += 1
             self._consume(expected)
 
     def _check_entry(self, expected, entry):
@@ -323,18 +404,6 @@ class RingDriver(Agent):
         self.consumed_since_head += 1
         if self.on_complete is not None:
             self.on_complete(expected)
-
-    # A completion whose write was answered with an error never reaches host memory. The host takes it
-    # as lost once CPL_TAIL has passed it, which it learns from the write response, and the entry must
-    # still hold what it held before. What the block sent is checked as if it had arrived.
-    def _take_lost(self, expected, entry):
-        where = f"completion {self.cpl_head} for command {expected.cmd_id:#06x}"
-        if bytes(entry) != expected.kept:
-            self.fail(f"{where}: its write failed, but host memory changed from {expected.kept.hex()} to "
-                      f"{bytes(entry).hex()}")
-        self._check_entry(expected, expected.sent)
-        self.lost += 1
-        self._consume(expected)
 
     def _cpl_response(self, awid, addr, resp, cycle):
         offset = addr - self.cpl_base
@@ -386,9 +455,6 @@ class RingDriver(Agent):
         expected.write_failed = self.mem.write_response != 0
         if expected.write_failed:
             expected.kept = bytes(self.mem.read(slot, CPL_BYTES))
-            self.stale.add(index)
-        else:
-            self.stale.discard(index)
         self.awaiting.append(expected)
         self.written += 1
         if self.on_written is not None:

@@ -138,6 +138,8 @@ class WriteErrorEnv(ExtEnv):
         for expected in self.ring.history:
             if expected.written >= 0:
                 image.write(expected.index, expected.sent, expected.write_failed)
+            if expected.phase_written >= 0:
+                image.set_phase(expected.index, expected.phase_written)
         for index in range(self.ring.cpl_size):
             got = bytes(self.mem.read(self.ring.cpl_base + index * CPL_BYTES, CPL_BYTES))
             if got != image.expected(index):
@@ -145,6 +147,8 @@ class WriteErrorEnv(ExtEnv):
         image = RingImage(self.export.size, RECORD_BYTES)
         for write in self.export.writes:
             image.write(write.index, write.record.to_bytes(), write.failed)
+            if write.phase_written >= 0:
+                image.set_phase(write.index, write.phase_written)
         for index in range(self.export.size):
             got = bytes(self.mem.read(self.export.base + index * RECORD_BYTES, RECORD_BYTES))
             if got != image.expected(index):
