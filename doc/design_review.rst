@@ -375,8 +375,8 @@ way. Every row changed the specification only.
      - medium
      - The host reads the tail first and then only the entries below it, and writes the consumed pass's
        phase into a failed entry before it moves its head on.
-     - planned: the testbench host knows which writes failed and does not follow these rules
-       (``CompletionWriteErrorTest`` fails one index on two passes)
+     - ``IndexFailsTwiceTest``, ``EntryInFlightTest``, and the testbench host of every top-level suite,
+       which follows these rules
    * - 37
      - After a reset in mid-run, the block restarts both rings at index 0 with phase 1, and a host that
        polls the phase takes the entries of the previous run for new ones.

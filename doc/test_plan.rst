@@ -5,12 +5,18 @@ The block is verified in simulation at two levels with cocotb and pyuvm. The top
 ``ery_pce_top`` through its own ports. It has a key source and a result monitor per lane, an AXI4-Lite
 register master, and a host memory that holds the rings, answers the command fetches after a set latency
 and checks every AXI4 burst. The host driver writes commands while the ring has room, reads ``CMD_HEAD``
-when the ring is full and reuses only the entries it has passed. Unit testbenches drive single units
-directly, among them the command parser, the leaf stage, the overflow table and the RAM wrappers.
-Expected values come from the transaction-level reference model in ``dv/model``, which is written from
-the interface specification. The tree builder in ``dv/builder`` turns rule sets into command streams,
-and ``dv/gen`` generates ACL-, firewall- and IP-chain-like rule sets and keys inside, beside and outside
-their rules.
+when the ring is full and reuses only the entries it has passed. It takes completions and export records
+as the specification's rules for write responses require, in every top-level suite. It reads ``CPL_TAIL``
+(``EXP_TAIL``) and then only the entries below it, takes an entry with the pass's phase as written and one
+with the old phase as lost, and writes the pass's phase into a lost entry before it moves its head on. The
+bus monitor's record of each write response must agree with that judgement. The host memory stores write
+data when it gives the write response, so an entry whose write is in flight still shows its old contents.
+The host posts a tail read once the register port has been idle for two cycles, or after 64 cycles of
+waiting, and reads ``EXP_TAIL`` at most every 16 cycles. Unit testbenches drive single units directly,
+among them the command parser, the leaf stage, the overflow table and the RAM wrappers. Expected values
+come from the transaction-level reference model in ``dv/model``, which is written from the interface
+specification. The tree builder in ``dv/builder`` turns rule sets into command streams, and ``dv/gen``
+generates ACL-, firewall- and IP-chain-like rule sets and keys inside, beside and outside their rules.
 
 Every top-level test checks each result of both lanes as it arrives. Results must come in key order
 with the key's tag, with exactly LAT cycles of latency when no output stall fell in the key's flight and
@@ -183,17 +189,18 @@ completion, which may be written a few cycles after the flush is done.
 
 The host memory can answer chosen write bursts with SLVERR or DECERR, by address range, by AXI ID or by
 count (skip the first n matches, then fail one in k up to a limit), and it does not store the data of a
-failed burst. The host side of the completion and export rings takes an entry whose write failed as lost
-once its response has been given, checks that host memory still holds what the entry held before, and
-does not read an entry whose last write failed until it has been written again in the current pass. A
-failed record or flush completion still counts towards the counter invariant with the counts that it
-carried on the bus, so counts that come back in a later record or flush break the invariant. The
-``write_errors`` suite replays every write response and every write to IRQ_STATUS and IRQ_ENABLE through
-the model of these registers in ``dv/model/host_writes.py`` and compares IRQ_STATUS, IRQ_ENABLE, the
-write-error counters and capture registers, CMD_COUNT, CMD_ERRORS, ``CPL_TAIL`` and ``EXP_TAIL`` in spans
-with no write response near them, and ``irq`` in every cycle except the two either side of a change that
-the model gives. A capture register is compared only while its IRQ_STATUS bit is set. At the end every
-entry of both rings in host memory must equal the last write to it that received a good response.
+failed burst. When the host finds an entry with the old phase below the tail, that entry's write must have
+failed and host memory must still hold what the entry held before, apart from the phase that the host
+wrote into it on an earlier pass. An entry with the pass's phase must have been written with a good
+response and must hold what the write carried. A failed record or flush completion still counts towards
+the counter invariant with the counts that it carried on the bus, so counts that come back in a later
+record or flush break the invariant. The ``write_errors`` suite replays every write response and every
+write to IRQ_STATUS and IRQ_ENABLE through the model of these registers in ``dv/model/host_writes.py`` and
+compares IRQ_STATUS, IRQ_ENABLE, the write-error counters and capture registers, CMD_COUNT, CMD_ERRORS,
+``CPL_TAIL`` and ``EXP_TAIL`` in spans with no write response near them, and ``irq`` in every cycle except
+the two either side of a change that the model gives. A capture register is compared only while its
+IRQ_STATUS bit is set. At the end every entry of both rings in host memory must equal the last write to it
+that received a good response, with the phase that the host wrote into it where a later write failed.
 
 The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
 phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
@@ -1012,6 +1019,24 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        its own index or flow, an earlier one cleared with the bit
      - clears placed from 3 cycles before to 3 cycles after completion write errors, and from 2 before
        to 2 after export write errors, with responses 40 cycles after their data
+     - model
+   * - ``write_errors``
+     - ``IndexFailsTwiceTest``
+     - each failed write taken as lost and each good one as written by its phase alone, the second
+       failure of an index found by the phase that the host wrote at the first, host memory, the
+       registers and the counter invariant as in ``CompletionWriteErrorTest``
+     - completion index 40 and export index 5 failed on the second and third passes of their rings,
+       completion index 3 on the first two, under keys at 0.2 on 84 flows in three trees and a
+       continuous sweep
+     - model
+   * - ``write_errors``
+     - ``EntryInFlightTest``
+     - an entry whose write waits for its response showing the old phase while ``CPL_TAIL``
+       (``EXP_TAIL``) is below it, the tail passing it after the response, and the host taking the
+       entry as written or, when the write failed, as lost
+     - write responses 300 cycles after their data, eight single NOPs on the first and second passes of
+       the completion ring and five records on the first and second passes of the export ring, four of
+       the NOPs' completions and two of the records failed
      - model
    * - ``cmd_parse``
      - ``validation_rules_in_order``

@@ -11,12 +11,13 @@ from dv.tb.ext_env import PortTree
 from dv.tb.export_ring import AXI_ID_CPL, AXI_ID_EXPORT, AXI_ID_READ
 from dv.tb.host_mem import RESP_DECERR, RESP_SLVERR
 from dv.tb.readback import ReadBuffers
-from dv.tb.ring import CPL_BYTES
+from dv.tb.ring import CPL_BYTES, LOST, WRITTEN, with_phase
 from dv.tb.write_errors import WriteErrorTest, fail_next_completion
 
 FLOWS = list(range(1, 33))
 RESPONSE_DELAY = 40
 SLOW_RESPONSE = 200
+IN_FLIGHT_RESPONSE = 300
 
 
 def rules_of(tree, flows):
@@ -425,4 +426,182 @@ class WriteErrorClearTest(WriteErrorTest):
         bench.check({-1, 0, 1} <= set(distances), f"export errors fell only {sorted(set(distances))} cycles from "
                                                    "their clears")
         mem.write_latency = 8
+        await finish(env, self, FLOWS)
+
+
+def entries_at(writes, index):
+    return [write for write in writes if write.index == index]
+
+
+def passed(tail, head, index, size):
+    """Whether a tail read while the host head was at `head` lies past entry `index`."""
+    return (tail - head) % size > (index - head) % size
+
+
+@pyuvm.test()
+class IndexFailsTwiceTest(WriteErrorTest):
+    """One completion index and one export index failed on two passes in a row after a good write, and a
+    second completion index failed on the first two passes. At the second failure the entry holds the
+    phase that the host wrote into it at the first, where the write of two passes back had left the phase
+    of the pass being consumed. The host takes exactly the failed writes as lost, host memory and the
+    registers follow the model, and the counts of failed writes never come back."""
+
+    budget = 150_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        ring = env.ring
+        export = env.export
+        mem = env.mem
+        await env.setup(irq=regmap.IRQ_WRITE_ERRORS)
+
+        # indices failed on passes 1 and 2, and on passes 0 and 1
+        later, first, record_index = 40, 3, 5
+        cpl_rules = {}
+        for index, skip in ((later, 1), (first, 0)):
+            addr = ring.cpl_base + index * CPL_BYTES
+            cpl_rules[index] = mem.fail_writes(low=addr, high=addr + CPL_BYTES, skip=skip, count=2)
+        addr = export.base + record_index * RECORD_BYTES
+        exp_rule = mem.fail_writes(low=addr, high=addr + RECORD_BYTES, skip=1, count=2)
+
+        trees = [PortTree(tree, base_row=4 + 4 * tree) for tree in range(3)]
+        flows = {}
+        for tree in trees:
+            flows[tree.tree] = [100 * tree.tree + index for index in range(1, 29)]
+            await env.install(tree, flows[tree.tree])
+        self.tree = trees[0]
+        env.keys([tree.rule(flow) for tree in trees for flow in flows[tree.tree]], rate=0.2)
+        await env.regs.write(regmap.SWEEP_PERIOD, 1)
+
+        # three passes of the completion ring in NOPs, and three of the export ring in records
+        env.submit([nop() for _ in range(3 * ring.cpl_size - len(ring.history) + later + 8)])
+        await env.wait_commands(limit=40_000)
+        await bench.wait_until(lambda: len([w for w in entries_at(export.writes, record_index) if w.judged]) >= 3,
+                               80_000, f"three passes of export entry {record_index}")
+        env.stop_keys()
+        await env.regs.write(regmap.SWEEP_PERIOD, 0)
+        await env.drain(limit=20_000)
+        await bench.wait(2000)
+
+        def judged(writes):
+            return [write.judged for write in writes[:3]]
+
+        late = entries_at(ring.history, later)
+        early = entries_at(ring.history, first)
+        records = entries_at(export.writes, record_index)
+        bench.check(all(len(rule.failed) == 2 for rule in cpl_rules.values()) and len(exp_rule.failed) == 2,
+                    "an index did not fail on two passes")
+        problems = []
+        for name, writes, want in ((f"completion {later}", late, [WRITTEN, LOST, LOST]),
+                                   (f"completion {first}", early, [LOST, LOST, WRITTEN]),
+                                   (f"export entry {record_index}", records, [WRITTEN, LOST, LOST])):
+            if judged(writes) != want:
+                problems.append(f"{name} judged {judged(writes)} on passes 0 to 2, its writes failed as {want}")
+        bench.check(not problems, "; ".join(problems))
+
+        # without the phase written back, the second failure would have shown this pass's phase
+        for name, writes, good in ((f"completion {later}", late, late[0].sent),
+                                   (f"export entry {record_index}", records, records[0].sent)):
+            third = writes[2]
+            phase = third.sent[3] >> 7
+            bench.check(good[3] >> 7 == phase and with_phase(third.kept, phase) == good,
+                        f"{name}: the entry held {third.kept.hex()} at its second failure, the write of two passes "
+                        f"back was {good.hex()}")
+            bench.check(third.found_phase != phase, f"{name}: found phase {third.found_phase} at its second failure")
+        self.logger.info("measured: completion %d found phases %s, completion %d %s, export entry %d %s",
+                         later, [w.found_phase for w in late[:3]], first, [w.found_phase for w in early[:3]],
+                         record_index, [w.found_phase for w in records[:3]])
+        await env.check_registers("after the repeated failures")
+        env.check_ring_memory()
+        await finish(env, self, flows[0])
+
+
+@pyuvm.test()
+class EntryInFlightTest(WriteErrorTest):
+    """Completion and export entries looked at while their writes wait 300 cycles for a response, the
+    host memory taking write data only with the response. Such an entry still shows the old phase while
+    CPL_TAIL (EXP_TAIL) is below it, and the tail passes it once the response is given, so a host that
+    read the entry before the tail would take the good write for a failed one. The host reads the tail
+    first and takes each good write as written and each failed one as lost, on the first pass of each
+    ring and after a wrap."""
+
+    budget = 120_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        ring = env.ring
+        export = env.export
+        mem = env.mem
+        regs = env.regs
+        await env.setup(irq=regmap.IRQ_WRITE_ERRORS)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        mem.write_latency = IN_FLIGHT_RESPONSE
+        bench.check(mem.land_at_response, "host memory takes write data before the response")
+        trials = []
+
+        async def in_flight(what, write, failed, head, entry_addr, size, tail_offset):
+            phase = write.sent[3] >> 7
+            shown = bytes(mem.read(entry_addr, len(write.sent)))
+            tail = await regs.read(tail_offset)
+            bench.check(write.response < 0, f"{what}: the write response came before the tail was read")
+            bench.check(shown[3] >> 7 != phase, f"{what}: host memory shows phase {phase} while the write is in "
+                                                 "flight")
+            bench.check(not passed(tail, head, write.index, size),
+                        f"{what}: the tail reads {tail} while the write of entry {write.index} waits for its response")
+            await bench.wait_until(lambda: write.judged, IN_FLIGHT_RESPONSE + 400, f"{what}: the host's judgement")
+            tail = await regs.read(tail_offset)
+            bench.check(passed(tail, head, write.index, size), f"{what}: the tail reads {tail} after the response")
+            want = LOST if failed else WRITTEN
+            bench.check(write.judged == want, f"{what}: judged {write.judged} by its phase, the write was "
+                                              f"{'failed' if failed else 'answered OKAY'}")
+            trials.append((what, write.judged))
+
+        async def completion_trial(fail):
+            if fail:
+                fail_next_completion(env)
+            before = len(ring.history)
+            head = ring.cpl_head
+            env.submit([nop()])
+            expected = ring.history[before]
+            await bench.wait_until(lambda: expected.written >= 0, 2000, "the completion write")
+            await in_flight(f"completion {expected.index}", expected, expected.write_failed, head,
+                            ring.cpl_base + expected.index * CPL_BYTES, ring.cpl_size, regmap.CPL_TAIL)
+
+        async def record_trial(fail):
+            rule = mem.fail_writes(awid=AXI_ID_EXPORT, count=1) if fail else None
+            count = len(export.writes)
+            await bench.wait_until(lambda: len(export.writes) > count, 20_000, "an export record")
+            write = export.writes[count]
+            head = export.head
+            bench.check(rule is None or rule.failed, "the failing rule missed the record")
+            await in_flight(f"export entry {write.index}", write, write.failed, head,
+                            export.base + write.index * RECORD_BYTES, export.size, regmap.EXP_TAIL)
+
+        # completions on the first pass, and after a wrap
+        for fail in (False, True, False, True):
+            await completion_trial(fail)
+        env.submit([nop() for _ in range(ring.cpl_size - len(ring.history) % ring.cpl_size + 2)])
+        await env.wait_commands(limit=20_000)
+        for fail in (True, False, False, True):
+            await completion_trial(fail)
+
+        # records from one flow on the first pass, then from every flow until the ring has wrapped
+        env.keys([tree.rule(FLOWS[0])], rate=0.05, lanes=(0,))
+        await regs.write(regmap.SWEEP_PERIOD, 1)
+        for fail in (False, True):
+            await record_trial(fail)
+        env.keys(rules_of(tree, FLOWS), rate=0.2)
+        await bench.wait_until(lambda: len(export.writes) > export.size + 8, 60_000, "a wrap of the export ring")
+        env.keys([tree.rule(FLOWS[0])], rate=0.05, lanes=(0,))
+        await bench.wait_until(lambda: not export.awaiting and export.backlog == 0, 5000, "the records taken")
+        for fail in (True, False, False):
+            await record_trial(fail)
+        env.stop_keys()
+        await regs.write(regmap.SWEEP_PERIOD, 0)
+        self.logger.info("measured: entries judged while in flight: %s", trials)
+        mem.write_latency = 8
+        await env.wait_commands(limit=20_000)
+        await bench.wait(1000)
+        await env.check_registers("after the entries in flight")
         await finish(env, self, FLOWS)
