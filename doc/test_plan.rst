@@ -11,7 +11,7 @@ as the specification's rules for write responses require, in every top-level sui
 with the old phase as lost, and writes the pass's phase into a lost entry before it moves its head on. The
 bus monitor's record of each write response must agree with that judgement. The host memory stores write
 data when it gives the write response, so an entry whose write is in flight still shows its old contents.
-The host posts a tail read once the register port has been idle for two cycles, or after 64 cycles of
+The host posts a tail read once the register port has been idle for two cycles, or after 512 cycles of
 waiting, and reads ``EXP_TAIL`` at most every 16 cycles. Unit testbenches drive single units directly,
 among them the command parser, the leaf stage, the overflow table and the RAM wrappers. Expected values
 come from the transaction-level reference model in ``dv/model``, which is written from the interface

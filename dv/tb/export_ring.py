@@ -44,7 +44,7 @@ class ExportRing(Agent):
         self.base = base
         self.log2 = log2
         self.head_batch = head_batch
-        self.tail_reader = TailReader(regs, EXP_TAIL, interval=TAIL_INTERVAL)
+        self.tail_reader = TailReader(self, EXP_TAIL, interval=TAIL_INTERVAL)
         self.hold = False
         self.on_record = None
         self.enabled = False

@@ -68,12 +68,13 @@ class Expected:
         return self.opcode == OPCODE_FENCE and self.status == 0
 
 
-# The host's reads of a ring's producer index. A read is posted once the register port has been idle
-# for two cycles, so that it does not land between the back-to-back accesses of a test, or after
+# The host's reads of a ring's producer index, through its owner's register master, which a suite may
+# replace. A read is posted once the port has been idle for two cycles, so that it does not land between
+# the back-to-back accesses of a test and shift the cycles that the test reasons about, or after
 # `patience` cycles of waiting for such a gap.
 class TailReader:
-    def __init__(self, regs, offset, interval=1, patience=64):
-        self.regs = regs
+    def __init__(self, owner, offset, interval=1, patience=512):
+        self.owner = owner
         self.offset = offset
         self.interval = interval
         self.patience = patience
@@ -88,8 +89,11 @@ class TailReader:
 
     # the finished read, if any, and the next one posted when `wanted`
     def step(self, cycle, wanted):
-        regs = self.regs
-        self.quiet = self.quiet + 1 if regs.current is None and not regs.queue else 0
+        regs = self.owner.regs
+        busy = getattr(regs, "busy", None)
+        if busy is None:
+            busy = regs.current is not None or bool(regs.queue)
+        self.quiet = 0 if busy else self.quiet + 1
         done = None
         if self.access is not None:
             if not self.access.done.is_set():
@@ -127,7 +131,7 @@ class RingDriver(Agent):
         super().__init__(bench)
         self.regs = regs
         self.mem = mem
-        self.tail_reader = TailReader(regs, regmap.CPL_TAIL)
+        self.tail_reader = TailReader(self, regmap.CPL_TAIL)
         self.ledger = ledger
         self.host_model = host_model
         self.cmd_base = cmd_base
