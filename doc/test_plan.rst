@@ -291,8 +291,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - error results of cause 1 and 2 while the errors are planted, and none once the rows are
        rewritten
      - ten-rule example with check-bit injection on, then a wildcard rule of another flow in an empty
-       live tree, a single-bit error in a rule slot and a double-bit error in a node, then the ten-rule
-       keys before and after clean rewrites
+       live tree, and double-bit errors in a rule slot and in a node, then the ten-rule keys before and
+       after clean rewrites. A single-bit error would be corrected on a lookup's hint at a time that this
+       test's scoreboard does not follow.
      - model
    * - ``top``
      - ``TreeMoveTest``

@@ -603,10 +603,12 @@ class ErrorResultsTest(EryTest):
         node = builder.images[node_tree].nodes[(level, node_row)]
         rule_id, (tree, row, slot) = next(item for item in sorted(builder.location.items()) if item[1][0] != node_tree)
         rule = builder.rules[rule_id]
+        # The slot gets a double error too, because the scrubber may correct a single one on a lookup's hint
+        # at any time while the keys run, and this scoreboard does not allow for that.
         planted = [
             node_write(free, 0, 0, Node(NodeKind.LEAF, 0, 0, 5)),
             slot_write(free, 5, 0, wildcard),
-            slot_write(tree, row, slot, rule, inject=[7]),
+            slot_write(tree, row, slot, rule, inject=[7, 9]),
             node_write(node_tree, level, node_row, node, inject=[3, 40]),
         ]
         repaired = [
