@@ -189,8 +189,6 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   without. A mutant row's run now stops once one more test has failed than without the fault. Rows M03,
   M07 and M10 with the baseline of their `top` tests took 118 s of CPU this way and 162 s running every
   test (`python3 -m dv.mutants.run M03 M07 M10 --jobs 2`).
-- The testbench's host knows which ring writes it failed, so it does not follow the host's rules for
-  telling a failed entry by its phase (design review row 36).
 - The scrubber's two-level event search has not been through synthesis since it replaced the one-cycle
   search over every pending bit.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
