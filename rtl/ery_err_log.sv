@@ -68,7 +68,6 @@ module ery_err_log #(
   elog_loc_t                allocate_loc      [DEPTH];
 
   logic      [WEIGHT_W-1:0] uncorrectable_in;
-  logic      [WEIGHT_W-1:0] uncorrectable_q;
   logic      [         1:0] corrected_q;
   logic      [ COUNT_W-1:0] dropped_q;
   logic      [        31:0] ecc_corrected_q;
@@ -264,18 +263,16 @@ module ery_err_log #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      uncorrectable_q <= '0;
       corrected_q <= '0;
       dropped_q <= '0;
       ecc_corrected_q <= '0;
       ecc_uncorrected_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      uncorrectable_q <= uncorrectable_in;
       corrected_q <= 2'(corrected);
       dropped_q <= saturating_add(dropped_q, COUNT_W'(drop_total));
       ecc_corrected_q <= ecc_corrected_q + 32'(corrected_q[0]) + 32'(corrected_q[1]);
-      ecc_uncorrected_q <= ecc_uncorrected_q + 32'(uncorrectable_q);
+      ecc_uncorrected_q <= ecc_uncorrected_q + 32'(uncorrectable_in);
       irq_q <= (|stored) || (drop_total != '0);
     end
   end

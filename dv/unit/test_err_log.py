@@ -109,7 +109,9 @@ class LogBench:
         changed = self.model.events(sample, ordered)
         self.model.corrected += bin(corrected).count("1")
         self.sizes[sample] = len(self.model.entries)
-        self.counters[sample + 1] = (self.model.corrected, self.model.uncorrected)
+        # an uncorrectable event is counted in its arrival cycle, a correction one cycle later
+        self.counters.setdefault(sample, [None, None])[1] = self.model.uncorrected
+        self.counters.setdefault(sample + 1, [None, None])[0] = self.model.corrected
         self.irq[sample + EVENT_DELAY] = changed
         return pop
 
@@ -125,7 +127,7 @@ class LogBench:
         counts = self.counters.pop(self.edge, None)
         if counts is not None:
             got = (read(self.dut.ecc_corrected), read(self.dut.ecc_uncorrected))
-            if got != counts:
+            if any(want is not None and value != want for value, want in zip(got, counts)):
                 raise CheckError(f"edge {self.edge}: ECC counters {got}, expected {counts}")
         irq = self.irq.pop(self.edge, None)
         if irq is not None and read(self.dut.irq_event) != int(irq):
