@@ -109,8 +109,20 @@ GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t
 GLS_RUNS := gls-reset gls-table1
 gls-reset_MODULE := dv.gls.test_reset_x
 gls-reset_FILTER := .
-gls-table1_MODULE := dv.tests.test_top
-gls-table1_FILTER := ^Table1Test$$
+gls-table1_MODULE := dv.gls.test_table1
+gls-table1_FILTER := \.Table1Test$$
+
+# synthesis alone, as the first step of make pnr does it
+gls-synth: filelist
+	@mkdir -p $(PNR_SYNTH)
+	@echo "gls-synth: gatesyn, $(TOP) SIZE=$(PNR_SIZE) at $$(git rev-parse --short HEAD), log in $(PNR_SYNTH)/synth.log"
+	@start=$$(date +%s); \
+	$(GATESYN) tools/synth.tcl top=$(TOP) "files=$(RTL_FILES)" params=SIZE=$(PNR_SIZE) \
+	  "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
+	  sdc=$(SDC) out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages threads=$(THREADS) > $(PNR_SYNTH)/synth.log 2>&1 \
+	  || { tail -40 $(PNR_SYNTH)/synth.log; exit 1; }; \
+	echo "gls-synth: synthesis took $$(( $$(date +%s) - start )) s"
+	@grep -E '^Note: \[FLOW-040\]' $(PNR_SYNTH)/synth.log
 
 # one run at a time, because each takes 7 to 9 GB
 gls:
@@ -129,7 +141,7 @@ $(GLS_RUNS): gls-%:
 	  $(GLS_CELLS) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) $(GLS_NETLIST) --top $(TOP) > sim.log 2>&1; \
 	  echo $$? > rc
 
-.PHONY: gls $(GLS_RUNS)
+.PHONY: gls gls-synth $(GLS_RUNS)
 
 # the routed netlist of make pnr against the RTL, with eqcheck
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
