@@ -52,10 +52,14 @@ gatesyn ref --top $top $param_options $(for l in $macros; do echo --lib $l; done
   --findings in/ref.findings -o in/ref.v $(files "$orig") > ref.log 2>&1 \
   || { tail -20 ref.log; echo "mutant_equiv: no reference, see $out/ref.log"; exit 4; }
 
-# mutant netlist
+# mutant netlist. from a named reset, registers without one keep their power-up value, because a
+# constant that synthesis chose for it shows at the ports before the register first loads, and the
+# reference leaves it free there
+power_up=()
+[ -z "$reset" ] || power_up=(--reset "$reset" --keep-power-up)
 gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; done) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-  --threads "$(nproc)" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
+  "${power_up[@]}" --threads "$(nproc)" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
   || { tail -20 synth.log; echo "mutant_equiv: synthesis refused the mutant, see $out/synth.log"; exit 3; }
 
 # job
@@ -67,8 +71,7 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [$(for l in $cells $macros; do printf "'%s', " $l; done | sed 's/, $//')]"
   # a named reset starts both designs from it, because without one the mutant may power up in a
-  # state that the reset never reaches. do not name one for ery_pce_top, where the unchanged RTL
-  # is then reported to differ from itself at a register file's write data.
+  # state that the reset never reaches
   if [ -n "$reset" ]; then
     echo "mode: reset"
     echo "reset: {$reset: 0}"

@@ -19,8 +19,10 @@ foreach lib [concat $arg(libs) $arg(macro_libs)] {
 set_dont_use $arg(dont_use)
 set_thread_count $arg(threads)
 
-# registers keep the polarity of the RTL for the equivalence check
-set_design_rules -same_polarity
+# registers keep the polarity of the RTL for the equivalence check. Registers without a reset keep an
+# unknown power-up value, because a constant chosen for one shows at an output or a macro pin before the
+# register first loads, and the check from reset then finds the netlist unequal to the RTL.
+set_design_rules -same_polarity -keep_power_up 1
 set_reset_inputs rst_n
 
 set rtl_options [list -top $arg(top)]
