@@ -143,16 +143,65 @@ $(GLS_RUNS): gls-%:
 
 .PHONY: gls gls-synth $(GLS_RUNS)
 
-# the routed netlist of make pnr against the RTL, with eqcheck
+# the routed netlists of make pnr against the RTL with eqcheck, one unit at a time (PNR_UNITS of
+# pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
+PNR_EQUIV_BUDGET ?= 1800
+PNR_EQUIV_RUNS := $(addprefix pnr-equiv-,$(PNR_UNITS))
+EQUIV_CFG := CFG=ery_pkg::cfg_of($(PNR_SIZE))
+regs_RTL := ery_regs $(EQUIV_CFG)
+cmd_fetch_RTL := ery_cmd_fetch $(EQUIV_CFG)
+cmd_parse_RTL := ery_cmd_parse $(EQUIV_CFG)
+cmd_cpl_RTL := ery_cmd_cpl $(EQUIV_CFG)
+read_back_RTL := ery_read_back $(EQUIV_CFG)
+export_RTL := ery_export $(EQUIV_CFG)
+axi_wr_arb_RTL := ery_axi_wr_arb CLIENTS=3
+err_log_RTL := ery_err_log PORTS=7 LANES=2
+tokens_RTL := ery_token_fifo $(EQUIV_CFG)
+masks_RTL := ery_ovf_mask_fifo $(EQUIV_CFG)
+admit_RTL := ery_admit $(EQUIV_CFG)
+stats_RTL := ery_stats $(EQUIV_CFG) LANE=0
+lane_RTL := ery_lane $(EQUIV_CFG) LANE=0
+tree_RTL := ery_tree $(EQUIV_CFG) LANE=0 TREE=0
+overflow_RTL := ery_overflow $(EQUIV_CFG) LANE=0 RESULT_DELAY=3*ery_pkg::cfg_of($(PNR_SIZE)).levels+5
+scrub_RTL := ery_scrub $(EQUIV_CFG) LANE=0
+merge_RTL := ery_merge $(EQUIV_CFG) LANE=0
+top_RTL := ery_pce_top SIZE=$(PNR_SIZE)
+
+# A hollow unit gets its kept instances back from synthesis. The top compares them as boxes at their pins.
+# The lane's children pass type parameters, which a box cannot take, so it is proved with their
+# synthesized netlists inside.
+top_BOXES := ery_regs ery_cmd_fetch ery_cmd_parse ery_cmd_cpl ery_read_back ery_export ery_axi_wr_arb \
+  ery_err_log ery_token_fifo ery_ovf_mask_fifo ery_admit ery_stats ery_lane
+lane_REJOIN := --with-children
 
 pnr-equiv:
-	@[ -f $(PNR_RESULTS)/6_final.v ] || { echo "pnr-equiv: $(PNR_RESULTS)/6_final.v is missing, run make pnr first"; exit 1; }
-	@echo "pnr-equiv: eqcheck, routed $(TOP) SIZE=$(PNR_SIZE) against the RTL, log in $(PNR_DIR)/equiv.log"
-	@start=$$(date +%s); \
-	tools/pnr_equiv.sh -G SIZE=$(PNR_SIZE) $(TOP) $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/stages $(PNR_EQUIV_DIR) \
-	  > $(PNR_DIR)/equiv.log 2>&1; status=$$?; \
-	grep -E 'Verdict' $(PNR_DIR)/equiv.log || tail -20 $(PNR_DIR)/equiv.log; \
-	echo "pnr-equiv: exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
+	@[ -n "$(PNR_UNITS)" ] || { echo "pnr-equiv: no units to check"; exit 1; }
+	@mkdir -p $(PNR_EQUIV_DIR)
+	@$(MAKE) --no-print-directory -k -j 1 $(PNR_EQUIV_RUNS); \
+	status=0; for unit in $(PNR_UNITS); do \
+	  result=$$(cat $(PNR_EQUIV_DIR)/$$unit.status 2>/dev/null || echo "no result"); \
+	  echo "pnr-equiv: $$unit $$result"; case "$$result" in "exit 0 "*) ;; *) status=1;; esac; \
+	done; exit $$status
 
-.PHONY: pnr-equiv
+$(PNR_EQUIV_RUNS): pnr-equiv-%:
+	@rm -f $(PNR_EQUIV_DIR)/$*.status
+	@[ -n "$($*_RTL)" ] || { echo "pnr-equiv: $* names no RTL module"; exit 1; }
+	@results=$(PNR_UNIT_DIR)/$*/results/asap7/$*/base; \
+	[ -f $$results/6_final.v ] || { echo "pnr-equiv: $$results/6_final.v is missing, run make pnr first"; exit 1; }; \
+	netlist=$$results/6_final.v; mkdir -p $(PNR_EQUIV_DIR)/$*; \
+	if [ -n "$($*_HOLLOW)" ]; then \
+	  $(PYTHON) pnr/rejoin_netlist.py $(PNR_SYNTH)/$(TOP).v $(TOP) '$($*_PATH)' $$netlist \
+	    $(PNR_EQUIV_DIR)/$*/rejoined.v $($*_REJOIN) || exit 1; \
+	  netlist=$(PNR_EQUIV_DIR)/$*/rejoined.v; \
+	fi; \
+	echo "pnr-equiv: $*, eqcheck of $$netlist against $(firstword $($*_RTL)), log in $(PNR_EQUIV_DIR)/$*.log"; \
+	start=$$(date +%s); \
+	tools/pnr_equiv.sh $(addprefix -G ,$(wordlist 2,$(words $($*_RTL)),$($*_RTL))) $(addprefix -b ,$($*_BOXES)) \
+	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -w $(PNR_EQUIV_BUDGET) $(firstword $($*_RTL)) $$netlist - \
+	  $(PNR_EQUIV_DIR)/$*/run > $(PNR_EQUIV_DIR)/$*.log 2>&1; status=$$?; \
+	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
+	grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*.log; \
+	exit $$status
+
+.PHONY: pnr-equiv $(PNR_EQUIV_RUNS)

@@ -79,8 +79,8 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   else
     echo "mode: replace"
   fi
-  # -c drops the guard against pulses on clocks and clears, which the top fails because the second
-  # stage of its reset synchronizer finds no partner of its own in the reference
+  # -c drops the guard against pulses on clocks and clears, which no register that drives a clear can
+  # meet, because none finds a partner of its own in the reference
   [ $control_rule = on ] || echo "control_rule: off"
   echo "golden_x: free"
   echo "coarse_cells: true"

@@ -1,14 +1,20 @@
 #!/usr/bin/env bash
-# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-m reset|replace] [-w SECONDS] TOP NETLIST HINTS OUT_DIR
-# proves a synthesized or routed netlist of TOP equal to the RTL of this tree with eqcheck; exits as eqcheck does
+# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] TOP NETLIST HINTS OUT_DIR
+# proves a synthesized or routed netlist equal to the RTL module TOP of this tree with eqcheck; exits as eqcheck does.
+# -n names the netlist's module where it is not TOP, -b an RTL module that the netlist holds as instances of
+# layouts of their own, and HINTS is the folder of synthesis stages, or - for none.
 set -euo pipefail
 
 params=()
+boxes=()
+module=
 mode=reset
 budget=1800
-while getopts "G:m:w:" option; do
+while getopts "G:n:b:m:w:" option; do
   case $option in
     G) params+=("$OPTARG") ;;
+    n) module=$OPTARG ;;
+    b) boxes+=("$OPTARG") ;;
     m) mode=$OPTARG ;;
     w) budget=$OPTARG ;;
     *) exit 4 ;;
@@ -17,11 +23,15 @@ done
 shift $((OPTIND - 1))
 [ $# -eq 4 ] || { sed -n 2p "$0"; exit 4; }
 top=$1
+module=${module:-$top}
 tree=$(realpath "$(dirname "$0")/..")
 netlist=$(realpath "$2")
-hints=$(realpath "$3")
 [ -f "$netlist" ] || { echo "pnr_equiv: $netlist is missing"; exit 4; }
-[ -f "$hints/ladder.txt" ] || { echo "pnr_equiv: $hints holds no synthesis stages"; exit 4; }
+hints=
+if [ "$3" != - ]; then
+  hints=$(realpath "$3")
+  [ -f "$hints/ladder.txt" ] || { echo "pnr_equiv: $hints holds no synthesis stages"; exit 4; }
+fi
 case $mode in reset | replace) ;; *) echo "pnr_equiv: mode $mode"; exit 4 ;; esac
 
 # eqcheck refuses inputs in its working folder and paths through symbolic links
@@ -30,7 +40,7 @@ out=$(realpath "$4")
 rm -rf "$out/in"
 mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v"
-cp -r "$hints" "$out/in/stages"
+[ -z "$hints" ] || cp -r "$hints" "$out/in/stages"
 
 flow=${FLOW_HOME:?set FLOW_HOME to the flow scripts}
 lib=$flow/platforms/asap7/lib/NLDM
@@ -39,20 +49,54 @@ cells="$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $lib/asap7sc7p5t_AO_RVT_SS_nl
   $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 files=$(sed -e 's://.*$::' -e 's:#.*$::' -e '/^[[:space:]]*$/d' "$tree/rtl/ery_pce.f" | sed "s:^:$tree/rtl/:")
-param_options=$(for param in "${params[@]}"; do echo "-G $param"; done)
+ref_options=()
+for param in "${params[@]}"; do ref_options+=(-G "$param"); done
+for box in "${boxes[@]}"; do ref_options+=(--blackbox "$box"); done
+[ ${#boxes[@]} -eq 0 ] || ref_options+=(--boxes-by-parameters)
 cd "$out"
 
-gatesyn ref --top "$top" $param_options $(for l in $macros; do echo --lib $l; done) \
+gatesyn ref --top "$top" "${ref_options[@]}" $(for l in $macros; do echo --lib $l; done) \
   --findings in/ref.findings -o in/ref.v $files > ref.log 2>&1 \
   || { tail -20 ref.log; echo "pnr_equiv: no reference, see $out/ref.log"; exit 4; }
+
+# the netlist's instances of kept modules take the names of the reference's boxes, matched by instance
+if [ ${#boxes[@]} -gt 0 ]; then
+  python3 - in/ref.v in/net.v <<'END' || { echo "pnr_equiv: the netlist's boxes do not match the reference"; exit 4; }
+import re
+import sys
+
+instance = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\()", re.M)
+golden = {match.group(4).strip(): match.group(2) for match in instance.finditer(open(sys.argv[1]).read())}
+boxes = set(re.findall(r"^module\s+(\S+?)\s*\(", open(sys.argv[1] + ".boxes").read(), re.M))
+golden = {name: module for name, module in golden.items() if module in boxes}
+text = open(sys.argv[2]).read()
+found = set()
+
+
+def rename(match):
+    name = match.group(4).strip()
+    if name not in golden or not match.group(2).startswith(golden[name].rsplit("__", 1)[0]):
+        return match.group(0)
+    found.add(name)
+    return match.group(1) + golden[name] + match.group(3) + match.group(4) + match.group(5)
+
+
+text = instance.sub(rename, text)
+missing = sorted(set(golden) - found)
+if missing:
+    sys.exit("no instance in the netlist for the boxes " + ", ".join(missing))
+open(sys.argv[2], "w").write(text)
+END
+fi
 
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
+  echo "verilog_design2_top: '$module'"
   echo "liberty_files: [$(for l in $cells $macros; do printf "'%s', " $l; done | sed 's/, $//')]"
+  # from reset, registers without one must keep their power-up value in synthesis (see tools/README.rst)
   if [ "$mode" = reset ]; then
     echo "mode: reset"
     echo "reset: {rst_n: 0}"
@@ -60,13 +104,15 @@ gatesyn ref --top "$top" $param_options $(for l in $macros; do echo --lib $l; do
   else
     echo "mode: replace"
   fi
-  # the guard against pulses on clears finds no partner in the reference for the last stage of the
-  # reset synchronizer, whose output clears every register with a reset, so it is turned off
+  # the control rule finds no partner in the reference for any register that drives a clear, so it is
+  # turned off, and plain controls make the checker refuse a netlist whose clears do not come straight
+  # from an input or from the last stage of a synchronizer, or whose clocks pass more than buffers
   echo "control_rule: off"
+  echo "controls: plain"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
-  echo "hints: ['in/stages']"
+  [ -z "$hints" ] || echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: $budget"
 } > job.yaml
