@@ -138,6 +138,7 @@ $(GLS_RUNS): gls-%:
 	  COCOTB_TOPLEVEL=$(TOP) TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(GLS_DIR)/$@/results.xml \
 	  COCOTB_RANDOM_SEED=$(SEED) ERY_SIZE=$(PNR_SIZE) PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) "GPI_USERS=$(GPI_USERS)" \
 	  PYTHONPATH=$(CURDIR) $(POPPY) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) -nospecify \
+	  $(if $($@_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(TOP)) \
 	  $(GLS_CELLS) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) $(GLS_NETLIST) --top $(TOP) > sim.log 2>&1; \
 	  echo $$? > rc
 
@@ -147,6 +148,7 @@ $(GLS_RUNS): gls-%:
 # pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
 PNR_EQUIV_BUDGET ?= 1800
+PNR_EQUIV_MEMORY ?= 8
 PNR_EQUIV_RUNS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 EQUIV_CFG := CFG=ery_pkg::cfg_of($(PNR_SIZE))
 regs_RTL := ery_regs $(EQUIV_CFG)
@@ -197,8 +199,8 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	fi; \
 	echo "pnr-equiv: $*, eqcheck of $$netlist against $(firstword $($*_RTL)), log in $(PNR_EQUIV_DIR)/$*.log"; \
 	start=$$(date +%s); \
-	tools/pnr_equiv.sh $(addprefix -G ,$(wordlist 2,$(words $($*_RTL)),$($*_RTL))) $(addprefix -b ,$($*_BOXES)) \
-	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -w $(PNR_EQUIV_BUDGET) $(firstword $($*_RTL)) $$netlist - \
+	tools/pnr_equiv.sh $(foreach param,$(wordlist 2,$(words $($*_RTL)),$($*_RTL)),-G '$(param)') $(addprefix -b ,$($*_BOXES)) \
+	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) $(firstword $($*_RTL)) $$netlist unit \
 	  $(PNR_EQUIV_DIR)/$*/run > $(PNR_EQUIV_DIR)/$*.log 2>&1; status=$$?; \
 	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
 	grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*.log; \

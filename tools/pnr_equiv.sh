@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] TOP NETLIST HINTS OUT_DIR
+# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] [-M GB] TOP NETLIST HINTS OUT_DIR
 # proves a synthesized or routed netlist equal to the RTL module TOP of this tree with eqcheck; exits as eqcheck does.
 # -n names the netlist's module where it is not TOP, -b an RTL module that the netlist holds as instances of
-# layouts of their own, and HINTS is the folder of synthesis stages, or - for none.
+# layouts of their own, and HINTS is the folder of synthesis stages, - for none, or unit to make them by a
+# synthesis of TOP alone.
 set -euo pipefail
 
 params=()
@@ -10,13 +11,15 @@ boxes=()
 module=
 mode=reset
 budget=1800
-while getopts "G:n:b:m:w:" option; do
+memory=
+while getopts "G:n:b:m:w:M:" option; do
   case $option in
     G) params+=("$OPTARG") ;;
     n) module=$OPTARG ;;
     b) boxes+=("$OPTARG") ;;
     m) mode=$OPTARG ;;
     w) budget=$OPTARG ;;
+    M) memory=$OPTARG ;;
     *) exit 4 ;;
   esac
 done
@@ -28,10 +31,13 @@ tree=$(realpath "$(dirname "$0")/..")
 netlist=$(realpath "$2")
 [ -f "$netlist" ] || { echo "pnr_equiv: $netlist is missing"; exit 4; }
 hints=
-if [ "$3" != - ]; then
-  hints=$(realpath "$3")
-  [ -f "$hints/ladder.txt" ] || { echo "pnr_equiv: $hints holds no synthesis stages"; exit 4; }
-fi
+case $3 in
+  - | unit) ;;
+  *)
+    hints=$(realpath "$3")
+    [ -f "$hints/ladder.txt" ] || { echo "pnr_equiv: $hints holds no synthesis stages"; exit 4; }
+    ;;
+esac
 case $mode in reset | replace) ;; *) echo "pnr_equiv: mode $mode"; exit 4 ;; esac
 
 # eqcheck refuses inputs in its working folder and paths through symbolic links
@@ -58,6 +64,17 @@ cd "$out"
 gatesyn ref --top "$top" "${ref_options[@]}" $(for l in $macros; do echo --lib $l; done) \
   --findings in/ref.findings -o in/ref.v $files > ref.log 2>&1 \
   || { tail -20 ref.log; echo "pnr_equiv: no reference, see $out/ref.log"; exit 4; }
+
+# the stages of a synthesis of the unit alone guide the search through a unit that was laid out apart;
+# the check believes nothing in them
+if [ "$3" = unit ]; then
+  gatesyn --top "$top" "${ref_options[@]}" $(for l in $cells $macros; do echo --lib $l; done) \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
+    --reset rst_n --keep-power-up --sdc "$tree/syn/ery_pce.sdc" --threads 4 --stages in/stages -o hints.v $files \
+    > hints.log 2>&1 \
+    || { tail -20 hints.log; echo "pnr_equiv: no stages, see $out/hints.log"; exit 4; }
+  hints=in/stages
+fi
 
 # the netlist's instances of kept modules take the names of the reference's boxes, matched by instance
 if [ ${#boxes[@]} -gt 0 ]; then
@@ -115,5 +132,6 @@ fi
   [ -z "$hints" ] || echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: $budget"
+  [ -z "$memory" ] || echo "budget_rss_gb: $memory"
 } > job.yaml
 eqcheck --config job.yaml
