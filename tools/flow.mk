@@ -149,6 +149,7 @@ $(GLS_RUNS): gls-%:
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
 PNR_EQUIV_BUDGET ?= 1800
 PNR_EQUIV_MEMORY ?= 8
+PNR_EQUIV_MODE ?= reset
 PNR_EQUIV_RUNS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 EQUIV_CFG := CFG=ery_pkg::cfg_of($(PNR_SIZE))
 regs_RTL := ery_regs $(EQUIV_CFG)
@@ -200,7 +201,7 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	echo "pnr-equiv: $*, eqcheck of $$netlist against $(firstword $($*_RTL)), log in $(PNR_EQUIV_DIR)/$*.log"; \
 	start=$$(date +%s); \
 	tools/pnr_equiv.sh $(foreach param,$(wordlist 2,$(words $($*_RTL)),$($*_RTL)),-G '$(param)') $(addprefix -b ,$($*_BOXES)) \
-	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) $(firstword $($*_RTL)) $$netlist unit \
+	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -m $(PNR_EQUIV_MODE) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) $(firstword $($*_RTL)) $$netlist unit \
 	  $(PNR_EQUIV_DIR)/$*/run > $(PNR_EQUIV_DIR)/$*.log 2>&1; status=$$?; \
 	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
 	grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*.log; \
