@@ -86,8 +86,8 @@ sets the number of suites that run at once (all cores unless given). Outside CI,
 three Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` synthesizes and
 lays out the reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
 `pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack.
-`make pnr-equiv` proves the routed netlist equal to the RTL, and `make gls` runs one top-level test and
-a reset check from unknown values on the synthesized netlist. The tools behind each target, the
+`make pnr-equiv` proves the routed netlist of each unit equal to its RTL module, and `make gls` runs one
+top-level test and a reset check from unknown values on the synthesized netlist. The tools behind each target, the
 simulator that `make test` uses by default, their versions and the scripts are in `tools/` (see
 `tools/README.rst`).
 
@@ -126,7 +126,9 @@ full size.
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
 | Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
-| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
+| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
+| Routed netlists equal to the RTL, unit by unit | every unit proved | not met: of the first unit layouts, whose synthesis chose power-up values, tree 0 of lane 0, the overflow table, the export unit, admission, both FIFOs and the write arbiter proved in replace mode, and admission, the mask FIFO and the write arbiter also from reset; the token FIFO differs from reset at `head`; the hollow top refused (18 reset copies undriven in its layout); the other units not yet laid out | `make pnr-equiv` |
 | Layout, reduced top (SIZE 1) whole, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: no run has reached routing; core 461,256 um2 at 40% utilization; worst setup slack -239 ps at WC after placement (13 endpoints), -460 ps after the clock tree and the first repair pass (233 endpoints), all on the synchronized reset net; 41 minutes to the end of placement on a loaded machine | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
@@ -144,13 +146,26 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   first repair (two placement settings were tried). The fix belongs in the RTL: a registered copy of the
   reset per unit and outputs gated by a local register. No run has reached routing, so routing, DRC
   and the fast corner are unmeasured, and this is not yet a release.
-- The routed netlist has not been checked for equivalence, because no layout has finished. The check
-  (`make pnr-equiv`) runs with the equivalence checker's guard against pulses on clears turned off,
-  which the reset synchronizer cannot meet (see `tools/README.rst`). A check of the synthesized
-  reduced top from reset ran 22 minutes without a verdict and was stopped for memory.
-- `Table1Test` has not been run on the synthesized netlist (`make gls`, `gls-table1`). The netlist
-  simulates at about 3.4 ns of simulated time per second and needs 7 to 9 GB, so the test would take
-  hours. The reset check (`gls-reset`) passes on the netlist.
+- The routed netlists are checked unit by unit (`make pnr-equiv`), because a flat check of the reduced
+  top from reset ran 22 minutes without a verdict and was stopped for memory. The check from reset had
+  found the unchanged design unequal to itself, because synthesis chose power-up values for registers
+  without reset, which show at the ports before the registers first load. Synthesis now leaves them
+  unknown, which the layouts made before that change lack (see `tools/README.rst`). The checker's guard
+  against pulses on clocks and clears is turned off, because no register that drives a clear can meet it
+  against the reference, and the checker instead refuses any clock or clear that does not come straight
+  from an input or a synchronizer. The first unit layouts were synthesized before that change, so they
+  were proved in replace mode, from any power-up state. The layout of the top leaves the 18 reset copies
+  that feed the kept units without a driver, so its check is refused, and the units that had no routed
+  netlist are unchecked.
+- `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
+  of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
+  From unknown values the kernel stopped Poppy for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
+  33 minutes. A run from a random register state (`gls-table1_RANDOM_INIT=1`, 4.3 GB rising to 7.1 GB)
+  was ended by a termination signal from outside the run after 39 minutes. The test takes 1,673 cycles
+  on the RTL.
+- The reset check from unknown values (`gls-reset`) last passed on a netlist of the RTL with a reset copy
+  per unit and the data registers left without reset as they stood before the merger's and scrubber's
+  registers lost theirs too. It has not been rerun since.
 - Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
@@ -189,9 +204,10 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
   two cycles after reset could see, and the statistics unit takes no operation before its counter
   initialization ends, so the unit test of an operation in the first cycle that takes one
-  (`first_cycle_after_reset`) does not kill it. The proofs at the top level (M46, M52) ran with the
-  checker's guard against pulses on clocks and resets turned off, and those through the overflow and
-  read-back wrappers (M64, M65) from a free power-up state.
+  (`first_cycle_after_reset`) does not kill it, and its equivalence run from reset ended without a
+  verdict after 20 minutes. The proofs at the top level (M46, M52) ran with the checker's guard against
+  pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
+  M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
   propagation is not checked in them. The reset check on the synthesized netlist starts from X.
 - Error injection covers node, rule-slot and overflow writes. Counter rows cannot be reached by a
