@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Read the layout reports of one run, print its figures and fail unless it passes."""
+"""Read the layout reports of every unit, print their figures and fail unless each passes."""
 
 import argparse
 import json
@@ -84,57 +84,68 @@ def count_drc(path):
     return sum(1 for line in read_text(path).splitlines() if DRC_ENTRY.match(line.strip()))
 
 
+def check_unit(unit_dir, unit, platform, variant):
+    tail = Path(platform) / unit / variant
+    logs = unit_dir / "logs" / tail
+    reports = unit_dir / "reports" / tail
+    results = unit_dir / "results" / tail
+    finish = read_metrics(logs / "6_report.json", (
+        "finish__design__instance__count", "finish__design__instance__count__macros",
+        "finish__design__instance__area", "finish__design__instance__utilization"))
+    route = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
+    slacks, routed, unrouted = read_signoff(reports / "6_signoff.rpt")
+    drc_entries = count_drc(reports / "5_route_drc.rpt")
+    if not (results / "6_final.v").is_file() or not (results / "6_final.odb").is_file():
+        raise ReportError(f"{results} lacks 6_final.v or 6_final.odb")
+    drc_errors = int(route["detailedroute__route__drc_errors"])
+
+    row = [unit, f"{finish['finish__design__instance__count']:.0f}",
+           f"{finish['finish__design__instance__count__macros']:.0f}",
+           f"{finish['finish__design__instance__area']:.0f}",
+           f"{100 * finish['finish__design__instance__utilization']:.1f}"]
+    row += [f"{slacks[(corner, kind)]:.1f}" for corner in CORNERS for kind in ("setup", "hold")]
+    row += [f"{routed[0]}/{routed[1]}", str(drc_errors)]
+
+    faults = [f"negative {kind} slack at {corner}" for (corner, kind), slack in sorted(slacks.items()) if slack < 0]
+    if unrouted or routed[0] != routed[1]:
+        faults.append(f"{unrouted} unrouted nets")
+    if drc_errors or drc_entries:
+        faults.append(f"{drc_errors} router DRC violations ({drc_entries} in the DRC report)")
+    return row, faults
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("flow_dir", type=Path, help="the flow's work folder (logs/, reports/ and results/ below it)")
-    parser.add_argument("--design", default="ery_pce_top")
+    parser.add_argument("unit_dir", type=Path, help="the folder of the units' flow work folders")
+    parser.add_argument("units", nargs="+")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     args = parser.parse_args()
 
-    tail = Path(args.platform) / args.design / args.variant
-    logs = args.flow_dir / "logs" / tail
-    reports = args.flow_dir / "reports" / tail
-    results = args.flow_dir / "results" / tail
-    try:
-        finish = read_metrics(logs / "6_report.json", (
-            "finish__design__instance__count", "finish__design__instance__count__stdcell",
-            "finish__design__instance__count__macros", "finish__design__instance__area",
-            "finish__design__instance__utilization", "finish__design__core__area"))
-        route = read_metrics(logs / "5_2_route.json", ("detailedroute__route__drc_errors",))
-        slacks, routed, unrouted = read_signoff(reports / "6_signoff.rpt")
-        drc_entries = count_drc(reports / "5_route_drc.rpt")
-        if not (results / "6_final.v").is_file() or not (results / "6_final.odb").is_file():
-            raise ReportError(f"{results} lacks 6_final.v or 6_final.odb")
-    except ReportError as error:
-        print(f"layout check: FAIL, {error}")
-        return 1
+    header = ["unit", "cells", "macros", "area um2", "util %", "WC setup", "WC hold", "BC setup", "BC hold",
+              "routed", "DRC"]
+    rows = [header]
+    failed = []
+    for unit in args.units:
+        try:
+            row, faults = check_unit(args.unit_dir / unit, unit, args.platform, args.variant)
+        except ReportError as error:
+            rows.append([unit] + ["-"] * (len(header) - 1))
+            failed.append(f"{unit}: {error}")
+            continue
+        rows.append(row)
+        failed.extend(f"{unit}: {fault}" for fault in faults)
 
-    drc_errors = int(route["detailedroute__route__drc_errors"])
-    print(f"cells {finish['finish__design__instance__count']:.0f} "
-          f"({finish['finish__design__instance__count__stdcell']:.0f} standard cells, "
-          f"{finish['finish__design__instance__count__macros']:.0f} macros)")
-    print(f"area {finish['finish__design__instance__area']:.0f} um2 in a core of "
-          f"{finish['finish__design__core__area']:.0f} um2, utilization "
-          f"{100 * finish['finish__design__instance__utilization']:.1f}%")
-    for corner in CORNERS:
-        print(f"corner {corner}: worst setup slack {slacks[(corner, 'setup')]:.1f} ps, "
-              f"worst hold slack {slacks[(corner, 'hold')]:.1f} ps")
-    print(f"routed nets {routed[0]} of {routed[1]}, unrouted {unrouted}")
-    print(f"router DRC violations {drc_errors} ({drc_entries} in the DRC report)")
-
-    faults = []
-    for (corner, kind), slack in sorted(slacks.items()):
-        if slack < 0:
-            faults.append(f"negative {kind} slack at {corner}")
-    if unrouted or routed[0] != routed[1]:
-        faults.append("unrouted nets")
-    if drc_errors or drc_entries:
-        faults.append("router DRC violations")
-    if faults:
-        print("layout check: FAIL, " + "; ".join(faults))
+    widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.rjust(width) if column else cell.ljust(width)
+                        for column, (cell, width) in enumerate(zip(row, widths))))
+    print("slack in ps")
+    if failed:
+        for fault in failed:
+            print(f"layout check: FAIL, {fault}")
         return 1
-    print("layout check: pass")
+    print(f"layout check: pass, {len(args.units)} units")
     return 0
 
 

@@ -1,6 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ery_pce_top
-export DESIGN_NICKNAME = ery_pce_top
+
+# one unit of the block a run, cut from the hierarchical netlist of the whole block
+export DESIGN_NAME ?= ery_pce_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../syn/ery_pce.sdc)
 
@@ -21,6 +23,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# a unit has thousands of ports (a tree alone some 9,700), so its pins take every track of two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# repair hold with a margin, since routed wires and the clock tree move it by up to 10 ps at BC
+export HOLD_SLACK_MARGIN = 30
 
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)

@@ -1,18 +1,23 @@
 set clock_period 1739
+set port_latency 200
 set input_max 350
 set input_min 100
 set output_max 350
 set output_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
 
-# ports
+# ports are timed against a virtual copy of clk whose source latency stands for the clock tree of the
+# logic on the far side, because an ideal clock at the ports would meet a propagated tree inside
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $port_latency [get_clocks clk_ports]
+set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
+
+# every input and output, rst_n included
+# rst_n reaches only the reset synchronizer at the top, and comes from a registered reset copy at a unit,
+# so it is timed like the other inputs and needs no exception
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
-
-# rst_n is asynchronous and enters only through the reset synchronizer
-set_false_path -from [get_ports rst_n]
+set_input_delay -max $input_max -clock clk_ports $inputs
+set_input_delay -min $input_min -clock clk_ports $inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
