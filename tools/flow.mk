@@ -62,43 +62,62 @@ cd $(2) && env $(call cocotb_env,$(1),$(2)) \
   echo $$? > rc
 endef
 
-# layout: gatesyn at the layout size, then laypnr under the stock flow with pnr/config.mk
+# layout: gatesyn at the layout size with the units of pnr/units.mk kept apart, then laypnr under the
+# stock flow on each unit alone, with pnr/config.mk
+include pnr/units.mk
 LAYPNR ?= $(shell command -v laypnr)
 PNR_SIZE := 1
-PNR_THREADS ?= 4
+PNR_JOBS ?= 2
+PNR_THREADS ?= 2
 PNR_CONFIG := pnr/config.mk
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_SYNTH := $(PNR_DIR)/synth
-PNR_FLOW := $(PNR_DIR)/flow
-PNR_RESULTS := $(PNR_FLOW)/results/asap7/$(TOP)/base
-PNR_NETLIST := $(PNR_RESULTS)/1_2_yosys.v
-PNR_SDC := $(PNR_RESULTS)/1_2_yosys.sdc
+PNR_UNIT_DIR := $(PNR_DIR)/units
+PNR_RUNS := $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: filelist
+pnr: pnr-synth
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
 	@[ -n "$(LAYPNR)" ] && [ -x "$(LAYPNR)" ] || { echo "pnr: laypnr is not on the PATH"; exit 1; }
-	@mkdir -p $(PNR_SYNTH) $(PNR_RESULTS)
-	@echo "pnr: gatesyn, $(TOP) SIZE=$(PNR_SIZE), log in $(PNR_SYNTH)/synth.log"
+	@echo "pnr: laypnr under $(FLOW_HOME), $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(PNR_THREADS) threads each"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_RUNS); \
+	echo "pnr: layouts took $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) pnr/check_layout.py $(PNR_UNIT_DIR) $(PNR_UNITS)
+
+pnr-synth: filelist
+	@mkdir -p $(PNR_SYNTH)
+	@echo "pnr: gatesyn, $(TOP) SIZE=$(PNR_SIZE) with its units kept apart, log in $(PNR_SYNTH)/synth.log"
 	@start=$$(date +%s); \
 	$(GATESYN) tools/synth.tcl top=$(TOP) "files=$(RTL_FILES)" params=SIZE=$(PNR_SIZE) \
-	  "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
+	  "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" "keep=$(PNR_KEEP)" \
 	  sdc=$(SDC) out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages threads=$(THREADS) > $(PNR_SYNTH)/synth.log 2>&1 \
 	  || { tail -40 $(PNR_SYNTH)/synth.log; exit 1; }; \
 	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"
 	@grep -E '^Note: \[FLOW-040\]' $(PNR_SYNTH)/synth.log
-	@# an unchanged netlist keeps the stages that the flow has already finished
-	@cmp -s $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST) || cp $(PNR_SYNTH)/$(TOP).v $(PNR_NETLIST)
-	@cmp -s $(SDC) $(PNR_SDC) || cp $(SDC) $(PNR_SDC)
-	@echo "pnr: laypnr under $(FLOW_HOME), $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
-	  SYNTH_NETLIST_FILES=$(PNR_SYNTH)/$(TOP).v -o $(PNR_NETLIST) -o $(PNR_SDC) finish > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
-	echo "pnr: layout took $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) pnr/check_layout.py $(PNR_FLOW) --design $(TOP)
 
-.PHONY: pnr
+# a unit whose netlist, constraints and configuration are unchanged keeps the stages that the flow has
+# finished, and any other starts afresh, because the flow is told that its inputs are old
+$(PNR_RUNS): pnr-%:
+	@mkdir -p $(PNR_UNIT_DIR)/$*
+	@$(PYTHON) pnr/split_netlist.py $(PNR_SYNTH)/$(TOP).v $(TOP) '$($*_PATH)' $(PNR_UNIT_DIR)/$*/$*.v \
+	  $(if $($*_HOLLOW),--hollow) --name-file $(PNR_UNIT_DIR)/$*/module
+	@cd $(PNR_UNIT_DIR)/$* && results=results/asap7/$*/base && \
+	  { cmp -s $*.v $$results/1_2_yosys.v && cmp -s $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc && \
+	    cmp -s $(CURDIR)/$(PNR_CONFIG) config.mk \
+	    || { rm -rf results logs reports objects run && mkdir -p $$results && cp $(CURDIR)/$(PNR_CONFIG) config.mk && \
+	         cp $*.v $$results/1_2_yosys.v && cp $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc; }; }
+	@echo "pnr: $*, log in $(PNR_UNIT_DIR)/$*/flow.log"
+	@# the flow's own make runs its stages one after the other, as it must
+	@start=$$(date +%s); results=$(PNR_UNIT_DIR)/$*/results/asap7/$*/base; \
+	MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_UNIT_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_UNIT_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
+	  DESIGN_NAME=$$(cat $(PNR_UNIT_DIR)/$*/module) DESIGN_NICKNAME=$* SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/$*/$*.v \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(PNR_UNIT_DIR)/$*/flow.log 2>&1; \
+	status=$$?; echo "$$status $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/$*/run; \
+	[ $$status -eq 0 ] || { tail -20 $(PNR_UNIT_DIR)/$*/flow.log; echo "pnr: $* stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	echo "pnr: $* took $$(( $$(date +%s) - start )) s"
+
+.PHONY: pnr pnr-synth $(PNR_RUNS)
 
 # gate-level simulation of the layout size's synthesized netlist on Poppy, from unknown register values,
 # with the platform's cell models and the memory macros' simulation models

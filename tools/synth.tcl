@@ -28,6 +28,11 @@ foreach param $arg(params) {
   lappend rtl_options -parameter $param
 }
 read_rtl {*}$rtl_options {*}$arg(files)
+
+# keep=MODULES holds each named module apart with the ports of its text, so that it can be laid out alone
+if {[info exists arg(keep)] && $arg(keep) ne ""} {
+  set_keep_hierarchy -ports {*}$arg(keep)
+}
 read_sdc $arg(sdc)
 
 # stages=DIR keeps the inner stages that guide the equivalence check
