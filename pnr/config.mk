@@ -19,6 +19,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION = 40
+
+# the lane's own logic sits between the pins of the seven units inside it (some 27,300 ports), so its die
+# is sized for its pins rather than its cells
+ifeq ($(DESIGN_NICKNAME),lane)
+export CORE_UTILIZATION = 2
+endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
@@ -29,8 +36,8 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# repair hold with a margin, since routed wires and the clock tree move it by up to 10 ps at BC
-export HOLD_SLACK_MARGIN = 30
+# repair hold with a margin, since routed wires move it by a few picoseconds
+export HOLD_SLACK_MARGIN = 10
 
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)
