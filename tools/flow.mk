@@ -104,7 +104,7 @@ $(PNR_RUNS): pnr-%:
 	@cd $(PNR_UNIT_DIR)/$* && results=results/asap7/$*/base && \
 	  { cmp -s $*.v $$results/1_2_yosys.v && cmp -s $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc && \
 	    cmp -s $(CURDIR)/$(PNR_CONFIG) config.mk \
-	    || { rm -rf results logs reports objects run && mkdir -p $$results && cp $(CURDIR)/$(PNR_CONFIG) config.mk && \
+	    || { rm -rf results logs reports objects flow.status && mkdir -p $$results && cp $(CURDIR)/$(PNR_CONFIG) config.mk && \
 	         cp $*.v $$results/1_2_yosys.v && cp $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc; }; }
 	@echo "pnr: $*, log in $(PNR_UNIT_DIR)/$*/flow.log"
 	@# the flow's own make runs its stages one after the other, as it must
@@ -113,7 +113,7 @@ $(PNR_RUNS): pnr-%:
 	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_UNIT_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
 	  DESIGN_NAME=$$(cat $(PNR_UNIT_DIR)/$*/module) DESIGN_NICKNAME=$* SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/$*/$*.v \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(PNR_UNIT_DIR)/$*/flow.log 2>&1; \
-	status=$$?; echo "$$status $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/$*/run; \
+	status=$$?; echo "$$status $$(( $$(date +%s) - start ))" > $(PNR_UNIT_DIR)/$*/flow.status; \
 	[ $$status -eq 0 ] || { tail -20 $(PNR_UNIT_DIR)/$*/flow.log; echo "pnr: $* stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
 	echo "pnr: $* took $$(( $$(date +%s) - start )) s"
 
