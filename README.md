@@ -83,9 +83,10 @@ This is the command that `.ci/run` runs.
 
 `SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. `TEST_JOBS`
 sets the number of suites that run at once (all cores unless given). Outside CI, `make model` runs the
-three Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` synthesizes and
-lays out the reduced top at the slow and fast corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and
-`pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack.
+three Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` synthesizes the
+reduced top with its units kept apart, lays out each unit of `pnr/units.mk` alone at the slow and fast
+corners with `pnr/config.mk` and `syn/ery_pce.sdc`, and `pnr/check_layout.py` fails it on any unrouted
+net, router DRC violation or negative slack in any unit.
 `make pnr-equiv` proves the routed netlist equal to the RTL, and `make gls` runs one top-level test and
 a reset check from unknown values on the synthesized netlist. The tools behind each target, the
 simulator that `make test` uses by default, their versions and the scripts are in `tools/` (see
@@ -94,8 +95,8 @@ simulator that `make test` uses by default, their versions and the scripts are i
 ## Configurations
 
 One configuration struct (`ery_pkg::ery_cfg_t`) sets every size, selected by the top parameter `SIZE`.
-Simulation uses the reduced size, and `make pnr` lays out the whole reduced top (752,701 cells and 700
-memory macros after synthesis). The formal size serves only the proofs of `make formal`, and holds
+Simulation and `make pnr` use the reduced size, which `make pnr` lays out unit by unit (see Layout).
+The formal size serves only the proofs of `make formal`, and holds
 every array in flops. The `top_full`, `stats_full`, `overflow_full` and `regs_full` suites run the
 full size.
 
@@ -109,6 +110,48 @@ full size.
 | token FIFO depth, mask FIFO depth, largest batch | 128, 64, 64 | 32, 16, 16 | 6, 2, 2 |
 | read-back entries | 4 | 4 | 1 |
 | lane latency | 45 cycles | 24 cycles | 21 cycles |
+
+## Layout
+
+`make pnr` lays out the reduced top unit by unit, because the whole top (about 750,000 cells and 700
+memory macros) did not reach routing in a working session. Synthesis keeps the units of
+`pnr/units.mk` apart with the ports of their text, and each unit is laid out alone from that netlist
+with the one `pnr/config.mk` and the one `syn/ery_pce.sdc`, at the slow (WC) and fast (BC) corners
+of ASAP7 at 575 MHz. The lane and the top are laid out as their own logic, with the units below them
+taken out and the pins of those units as ports. Lane 0 stands for both lanes and its tree 0 for all
+four trees, because the copies differ only in the constant lane and tree numbers that they compare
+tokens with and put in error locations. The 18 layouts therefore hold every unit of the block once,
+309,742 of the 806,883 cells after synthesis.
+
+The ports of a unit are timed with input and output delays of 350 ps (maximum) and 100 ps and 0 ps
+(minimum) against a copy of the clock with 100 ps of source latency, which stands for the clock tree
+on the far side. A path from one unit into another is therefore timed in two parts, each within its
+port budget, and not end to end. The synthesis estimate of the whole top times such paths whole. The
+tools and the runs that set these figures are described in `tools/README.rst`.
+
+| Unit | Instance | Cells after synthesis | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Nets routed | Router DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| overflow | `g_lane[0].u_lane/u_overflow` | 78,214 | 0 | 617.8 | 42.3 | 819.1 | 8.6 | 89581/89581 | 0 |
+| tree | `g_lane[0].u_lane/g_tree[0].u_tree` | 50,518 | 72 | 473.4 | 29.3 | 863.8 | 8.8 | 69141/69141 | 0 |
+| export | `u_export` | 32,602 | 0 | 306.6 | 26.5 | 778.5 | 8.0 | 37424/37424 | 0 |
+| lane | `g_lane[0].u_lane` | 25,971 | 0 | 132.9 | -23.6 | 662.7 | -23.8 | 107249/107249 | 0 |
+| read_back | `u_read_back` | 19,197 | 0 | 430.0 | 24.5 | 862.1 | 12.7 | 27359/27359 | 0 |
+| cmd_cpl | `u_cmd_cpl` | 18,966 | 0 | 237.4 | 47.8 | 739.2 | 13.8 | 21176/21176 | 0 |
+| cmd_parse | `u_cmd_parse` | 16,078 | 0 | 693.3 | 51.6 | 856.3 | 12.8 | 19224/19224 | 0 |
+| err_log | `u_err_log` | 15,817 | 0 | 240.5 | 26.4 | 872.9 | 10.5 | 18132/18132 | 0 |
+| stats | `g_lane[0].u_stats` | 13,910 | 40 | 374.6 | 46.0 | 777.5 | 10.1 | 18750/18750 | 0 |
+| merge | `g_lane[0].u_lane/u_merge` | 8,822 | 0 | 887.4 | 41.7 | 940.7 | 5.2 | 11171/11171 | 0 |
+| scrub | `g_lane[0].u_lane/u_scrub` | 8,311 | 0 | 422.6 | 42.8 | 827.9 | 15.9 | 11880/11880 | 0 |
+| cmd_fetch | `u_cmd_fetch` | 6,029 | 8 | 247.8 | 52.7 | 759.0 | 9.3 | 9154/9154 | 0 |
+| regs | `u_regs` | 4,146 | 0 | 219.0 | 67.0 | 758.5 | 5.1 | 5671/5671 | 0 |
+| tokens | `g_lane[0].u_tokens` | 3,799 | 10 | 654.8 | 44.2 | 1024.7 | 1.0 | 6404/6404 | 0 |
+| admit | `g_lane[0].u_admit` | 3,207 | 0 | 392.1 | 47.9 | 812.2 | 4.1 | 7269/7269 | 0 |
+| masks | `g_lane[0].u_masks` | 2,198 | 8 | 804.9 | 54.4 | 1040.4 | -0.1 | 4455/4455 | 0 |
+| axi_wr_arb | `u_axi_wr_arb` | 1,587 | 0 | 567.4 | 69.7 | 782.2 | 7.7 | 5090/5090 | 0 |
+| top | `(top)` | 370 | 0 | 105.4 | 61.8 | 709.5 | 8.8 | 620/620 | 0 |
+
+The lane and the top rows are their own logic alone. Slack is the worst of every path group at the
+corner, from `make pnr` (`pnr/check_layout.py`).
 
 ## Measured results
 
@@ -125,25 +168,38 @@ full size.
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
-| Synthesis, reduced top (SIZE 1), slow corner, 575 MHz | no negative slack | 4 ps spare by the synthesis layout estimate; 752,701 cells, 155,712 registers, 700 SRAM and register-file macros, 179,642 um2 | `make pnr` (synthesis step) |
+| Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
-| Layout, reduced top (SIZE 1) whole, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: no run has reached routing; core 461,256 um2 at 40% utilization; worst setup slack -239 ps at WC after placement (13 endpoints), -460 ps after the clock tree and the first repair pass (233 endpoints), all on the synchronized reset net; 41 minutes to the end of placement on a loaded machine | `make pnr` |
+| Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
 full-size run reports -817 ps before any buffering repair, on wide nets that layout buffers. Its worst
 estimated path runs inside a lane's scrubber, from the corrected data register into the re-encoded
 codeword. The full syndrome check of every overflow entry on the lookup path accounts for about
 270,000 of the cells. `make synth` was last run before the write-response error handling, the unit
-splits and the fixes in admission, the scrubber and the error log, and has not been run since.
+splits, the fixes in admission, the scrubber and the error log and the per-unit reset copies. It was
+not run again, because it peaks at 12 GB and the shared machine had no more than 9 GB free while the
+layouts ran. The reduced top was synthesized with its units kept apart for the layout, which costs
+about 54,000 cells against a flat run, and its estimate misses the clock by 35 ps inside the error log.
 
 ## Known issues
 
-- `make pnr` fails timing on the synchronized reset. `rst_n_sync` clears about 10,700 registers across
-  the whole die and gates the handshake outputs, and the layout buffers it as a chain of some 50
-  buffers, so recovery checks and the gated outputs miss the clock by up to 460 ps at WC after the
-  first repair (two placement settings were tried). The fix belongs in the RTL: a registered copy of the
-  reset per unit and outputs gated by a local register. No run has reached routing, so routing, DRC
-  and the fast corner are unmeasured, and this is not yet a release.
+- `make pnr` fails on hold in two of its 18 unit layouts: the lane's own logic (-23.6 ps at WC and
+  -23.8 ps at BC) and the mask FIFO (-0.1 ps at BC, at one output). Every net of every unit is routed
+  with no router DRC violation, and setup is met in every unit at both corners. The lane's own logic
+  sits on a die sized for its 27,300 ports, and hold repair stopped at its limit of buffers with some
+  4,900 endpoints to repair. Both misses lie in how the unit boundaries are modelled for layout (the
+  far-side clock tree of the SDC), not in an RTL path. The lane's own logic was laid out twice (the
+  first run stopped at pin placement), and the mask FIFO met hold by 1.5 ps under an earlier SDC with
+  a far-side tree of 200 ps, under which four other units missed hold. The layout ran on the RTL with
+  the per-unit reset copies, before resets were removed from data registers of the merger and the
+  scrubber.
+- Unit layouts time a path from one unit into another in two parts, each against the port budgets of
+  the SDC, and not end to end, and hold across a unit boundary is checked against a far-side clock tree
+  of 100 ps at both corners. The synthesis estimate of the whole reduced top times such paths whole.
+- Lane 1, trees 1 to 3 of each lane and the second copies of the token and mask FIFOs, admission and
+  statistics are not laid out. Each is the same netlist as the copy laid out, or differs from it only
+  in the constant lane and tree numbers that it compares tokens with and puts in error locations.
 - The routed netlist has not been checked for equivalence, because no layout has finished. The check
   (`make pnr-equiv`) runs with the equivalence checker's guard against pulses on clears turned off,
   which the reset synchronizer cannot meet (see `tools/README.rst`). A check of the synthesized
@@ -182,8 +238,8 @@ splits and the fixes in admission, the scrubber and the error log, and has not b
   expected failures.
 - The testbench's host knows which ring writes it failed, so it does not follow the host's rules for
   telling a failed entry by its phase (design review row 36).
-- The scrubber's two-level event search has not been through synthesis since it replaced the one-cycle
-  search over every pending bit.
+- The scrubber's two-level event search has been through synthesis and layout at the reduced size only,
+  not through `make synth` at the full size.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
