@@ -20,10 +20,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan
 export CORE_UTILIZATION = 40
 
-# the lane's own logic sits between the pins of the seven units inside it (some 27,300 ports), so its die
-# is sized for its pins rather than its cells
+# the lane's own logic sits between the pins of the seven units inside it (some 27,300 ports), and the
+# scrubber takes the checks of every tree stage (some 11,600 ports), so their dies are sized for their pins
 ifeq ($(DESIGN_NICKNAME),lane)
 export CORE_UTILIZATION = 2
+endif
+ifeq ($(DESIGN_NICKNAME),scrub)
+export CORE_UTILIZATION = 3
 endif
 
 export CORE_ASPECT_RATIO = 1
