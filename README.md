@@ -167,20 +167,19 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 12 proofs and 11 cover runs PASS in 52 s with 8 jobs on a shared machine; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 108.8 ps spare by the synthesis layout estimate; 2,910,599 cells, 573,232 registers, 2,222 SRAM and register-file macros | `make synth` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 29 ps spare by the synthesis layout estimate; 2,921,815 cells, 575,936 registers, 2,222 SRAM and register-file macros; RTL of commits ab4ecee and 15426b4 merged onto ffccc16 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles (39 minutes of simulation) | `make gls` (`gls-reset`) |
 | Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
-full-size run reports -817 ps before any buffering repair, on wide nets that layout buffers. Its worst
-estimated path runs inside a lane's scrubber, from the corrected data register into the re-encoded
-codeword. The full syndrome check of every overflow entry on the lookup path accounts for about
-270,000 of the cells. `make synth` was last run before the write-response error handling, the unit
-splits, the fixes in admission, the scrubber and the error log and the per-unit reset copies. It was
-not run again, because it peaks at 12 GB and the shared machine had no more than 9 GB free while the
-layouts ran. The reduced top was synthesized with its units kept apart for the layout, which costs
-about 54,000 cells against a flat run, and its estimate misses the clock by 35 ps inside the error log.
+full-size run reports -804 ps before any buffering repair, on wide nets that layout buffers, and its
+latest estimated path runs inside a leaf stage, from a rule RAM's row select register into a partial
+syndrome register. It took 19 minutes of CPU on four threads and peaked at 10.2 GB. The full syndrome
+check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
+top was synthesized with its units kept apart for the layout, which costs about 54,000 cells against a
+flat run, and its estimate misses the clock by 35 ps inside the error log, whose layout meets it with
+240 ps to spare.
 
 ## Known issues
 
@@ -238,8 +237,6 @@ about 54,000 cells against a flat run, and its estimate misses the clock by 35 p
   expected failures.
 - The testbench's host knows which ring writes it failed, so it does not follow the host's rules for
   telling a failed entry by its phase (design review row 36).
-- The scrubber's two-level event search has been through synthesis and layout at the reduced size only,
-  not through `make synth` at the full size.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
