@@ -1,6 +1,8 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ery_pce_top
-export DESIGN_NICKNAME = ery_pce_top
+
+# one unit of the block a run, cut from the hierarchical netlist of the whole block
+export DESIGN_NAME ?= ery_pce_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../syn/ery_pce.sdc)
 
@@ -17,10 +19,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 export CORE_UTILIZATION = 40
+
+# the lane's own logic sits between the pins of the seven units inside it (some 27,300 ports), and the
+# scrubber takes the checks of every tree stage (some 11,600 ports), so their dies are sized for their pins
+ifeq ($(DESIGN_NICKNAME),lane)
+export CORE_UTILIZATION = 2
+endif
+ifeq ($(DESIGN_NICKNAME),scrub)
+export CORE_UTILIZATION = 3
+endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# a unit has thousands of ports (a tree alone some 9,700), so its pins take every track of two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# repair hold with a margin, since routed wires move it by a few picoseconds
+export HOLD_SLACK_MARGIN = 10
 
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)
