@@ -52,6 +52,9 @@ register header `include/ery_pce_regs.h`.
   the row of a correctable lookup error next. Its walk runs from reset, one row index every 1,024 cycles
   (`SCRUB_PERIOD`), so rows that no key reads are scrubbed too. One error log for both lanes merges
   repeats and counts what it drops.
+- One reset synchronizer whose second stage is a register for each unit, all released on the same edge.
+  Every valid and ready at the ports is gated by a register of its own unit, and registers that hold only
+  data have no reset.
 - Maintenance slots in admission for scrubs and statistics gaps, with the reserved slot alternating
   parity.
 - Flow counters in two single-port banks per lane with read-modify-write, forwarding, poison on an
@@ -199,8 +202,12 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   far-side clock tree of the SDC), not in an RTL path. The lane's own logic was laid out twice (the
   first run stopped at pin placement), and the mask FIFO met hold by 1.5 ps under an earlier SDC with
   a far-side tree of 200 ps, under which four other units missed hold. The layout ran on the RTL with
-  the per-unit reset copies, before resets were removed from data registers of the merger and the
-  scrubber.
+  the per-unit reset copies, before resets were removed from data registers of the merger, the scrubber
+  and the command, export and register units, and before `ECC_UNCORRECTED` was made to count in an
+  event's arrival cycle. The layout of the top's own logic leaves the 18 reset copies that feed the
+  other units without a driver, because the script that cuts the top out of the netlist
+  (`pnr/split_netlist.py`) does not match their escaped names, so that layout does not show the timing
+  of the reset copies to the units.
 - Unit layouts time a path from one unit into another in two parts, each against the port budgets of
   the SDC, and not end to end, and hold across a unit boundary is checked against a far-side clock tree
   of 100 ps at both corners. The synthesis estimate of the whole reduced top times such paths whole.
@@ -270,6 +277,13 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
   propagation is not checked in them. The reset check on the synthesized netlist starts from X.
+- `ErrorResultsTest` plants a double error, not a single one, in the rule slot that it checks. A lookup
+  of a row with a single error hands the row to the scrubber, which may correct it while the keys run,
+  and the test's scoreboard cannot tell from which key on the row is good again. Single errors on the
+  lookup path, with keys running until the scrubber rewrites the row, are checked by
+  `ScrubSingleErrorTest` (`protect`).
+- `ECC_CORRECTED` counts a correction one cycle after the error log's `corrected` input shows it. No
+  test compares that cycle with the cycle in which the scrub write leaves the lane.
 - Error injection covers node, rule-slot and overflow writes. Counter rows cannot be reached by a
   command, so the counter error tests plant their errors through the memory models, and the test of a
   third upset on an overflow entry marked bad plants it through the unit testbench.
