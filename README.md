@@ -173,9 +173,9 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in 18 minutes with one job on a machine under a load of about 30 on eight cores (8 minutes of process time); 12 proofs and 11 cover runs took 52 s with 8 jobs before the overflow and tree-map proofs, which add about 21 s of process time; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
-| CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not measured on eight free cores since the targets share one job server | `.ci/run` |
-| CI run as above, held to two cores | under 90 minutes | not met: after 65 minutes of a run made before the lint change, `formal`, `lint` and `elab` had passed, 7 of 30 `test` suites, the 20 mutant baselines and 45 of 62 mutant rows had run, and `coverage` had not started (see known issues) | `taskset -c 0,1 .ci/run` |
-| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.2 % of lines (700 of 720) and 99.5 % of branches (1,016 of 1,021) over every suite but `top_full` and `regs_full`, every cover point bin hit or excluded with a reason | `make coverage` |
+| CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 67.5 minutes (4,040 s in make), passed, on the commit that added the compiler cache, with other jobs on the machine for its first 22 minutes and a second `make test` beside its last 25; 18,332 s of CPU (lint 257, elab 21, formal 476, test 5,577, coverage 8,642, mutants 3,359) | `.ci/run` |
+| CI run as above, held to two cores | under 90 minutes | not met: not measured on the final tree; the 18,332 s of CPU of the eight-core run need at least 153 minutes on two cores | `taskset -c 0,1 .ci/run` |
+| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 29 ps spare by the synthesis layout estimate; 2,921,815 cells, 575,936 registers, 2,222 SRAM and register-file macros; RTL of commits ab4ecee and 15426b4 merged onto ffccc16 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
@@ -253,19 +253,13 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
   example showed. Two more are the arms at which the scrubber's 32-bit elapsed and waiting times stop at
   their largest value, which no test reaches in simulation time.
-- CI time: every target of `.ci/run` shares one job server, and `StampWrapTest` starts its token stamps
-  near 65,536 instead of issuing 65,600 writes, which took it from about 15 minutes to 66 s of CPU. On
-  two cores the run is still slower than the 90 minutes it aims at. In a run held to two cores on a
-  machine loaded by other work, `formal` took 416 s of CPU, `lint` 919 s (240 s for the two Verilator
-  runs once the DFG peephole pass was turned off, measured after that run), `elab` 20 s, and the first
-  seven `test` suites 1,803 s, of which `protect` took 405 s and `top_2` 363 s. The mutant runs are the
-  largest share, at about a minute each for 62 rows and 20 baselines. The Verilator build of the reduced
-  top took 1,067 s of CPU on its own. The eight-core figure has not been measured since the change.
-  The Verilator builds now compile through ccache. Of two unit builds made one after the other
-  (`ery_axi_wr_arb_tb`, then `ery_err_log_tb`), the second took 10 s of CPU with the cache and 51 s
-  without. A mutant row's run now stops once one more test has failed than without the fault. Rows M03,
-  M07 and M10 with the baseline of their `top` tests took 118 s of CPU this way and 162 s running every
-  test (`python3 -m dv.mutants.run M03 M07 M10 --jobs 2`).
+- CI time: every target of `.ci/run` shares one job server, the Verilator builds compile through ccache,
+  a mutant row stops at its first killing test, and `StampWrapTest` starts its token stamps near 65,536
+  instead of issuing 65,600 writes. The run still needs 18,332 s of CPU, of which coverage takes 8,642 s
+  and test 5,577 s, so it misses half an hour on eight cores (67.5 minutes on a machine shared with
+  other jobs) and cannot finish on two cores within CI's two hours. The next steps are to take the
+  mutant baselines from the results of `make test`, and to let `make test` and `make coverage` share one
+  run of each suite where the simulator allows it.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
