@@ -121,7 +121,8 @@ full size.
 ## Layout
 
 `make pnr` lays out the reduced top unit by unit, because the whole top (about 750,000 cells and 700
-memory macros) did not reach routing in a working session. Synthesis keeps the units of
+memory macros) had not reached routing after 41 minutes of placement, with 460 ps of setup slack
+still missing on the reset net. Synthesis keeps the units of
 `pnr/units.mk` apart with the ports of their text, and each unit is laid out alone from that netlist
 with the one `pnr/config.mk` and the one `syn/ery_pce.sdc`, at the slow (WC) and fast (BC) corners
 of ASAP7 at 575 MHz. The lane and the top are laid out as their own logic, with the units below them
@@ -227,7 +228,7 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   netlist are unchecked.
 - `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
   of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
-  From unknown values the kernel stopped Poppy for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
+  From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
   33 minutes. A run from a random register state (`gls-table1_RANDOM_INIT=1`, 4.3 GB rising to 7.1 GB)
   was ended by a termination signal from outside the run after 39 minutes. The test takes 1,673 cycles
   on the RTL.
