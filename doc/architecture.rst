@@ -214,15 +214,20 @@ entries of 700 bits take about half a million XOR gates per lane, which is small
 and they are cut into groups of 64 bits so that they fit the cycle beside the compare. A scrub read of an
 entry is decoded once more from the capture register over three cycles (partial syndromes, syndrome and
 parity, flip), on a copy of that register. A single error is corrected through the table's one write port
-in the first cycle after that in which no slot writes the table, and a double or other uncorrectable
+in the first cycle after the decode in which no slot writes the table, and a double or other uncorrectable
 error sets the entry's bad mark. A slot that writes the entry first cancels either, and only a write
 clears the mark. An entry with a bad mark is never corrected, because a further upset can make it look
 like a single error and the correction would then write a clean codeword of wrong data.
-The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.
-The scrubber holds the tree rows' events of that read until the report arrives, so the overflow event
-reaches the log first, and it counts the correction in ``ECC_CORRECTED``. Because the correction needs
-no scrub write slot, one scrub can correct the overflow entry and one tree row. An overflow error on a key that the full decode finds correctable
-reaches the scrubber as a hint, as a correctable tree row does.
+The unit reports each scrub read once to the scrubber, in the cycle after the correction has landed or
+been dropped. The scrubber holds the tree rows' events of that read until the report arrives, so the
+overflow event reaches the log first. Because the correction needs no scrub write slot, one scrub can
+correct the overflow entry and one tree row. An overflow error on a key that the full decode finds
+correctable reaches the scrubber as a hint, as a correctable tree row does.
+
+The scrubber registers each correction on its way to the error log, so a correction reaches the log one
+cycle after the scrub write leaves the lane, or two cycles after an overflow entry's correction lands.
+The log registers it once more before it adds it to ``ECC_CORRECTED``, which therefore counts it two
+cycles after its arrival, one cycle later than an uncorrectable event counts in ``ECC_UNCORRECTED``.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
 an update stage. The compare stage compares each event with the 16 entries and with the events in the

@@ -11,8 +11,9 @@ Configuration, counters and interrupts sit behind an AXI4-Lite slave.
 Configuration
 -------------
 
-The top-level parameter ``SIZE`` selects one of two configurations. Every format, field width and
-register offset is the same in both, and only the array sizes and the latency change.
+The top-level parameter ``SIZE`` selects one of the two configurations below. Every format, field width
+and register offset is the same in both, and only the array sizes and the latency change. ``SIZE`` = 2
+selects a smaller size that serves only the formal proofs and is not specified here.
 
 .. list-table::
    :header-rows: 1
@@ -1306,15 +1307,14 @@ level and the lowest slot within a leaf row. The scrub read carries the first co
 that order to the end of the lane. One scrub corrects at most one tree row, so other correctable tree
 rows at the same index wait for the next scrub of that index. The scrubber then decodes that codeword and
 encodes its data again, and a scrub write slot writes the whole codeword back, so that a flipped check
-bit is mended as well. ``ECC_CORRECTED`` counts one when the scrub write leaves the lane. One scrub is
-outstanding per lane.
+bit is mended as well. One scrub is outstanding per lane.
 
 The overflow entry of the index is decoded in full beside the table and needs no scrub write slot, so
 one scrub can correct the overflow entry and one tree row. Counted in slots behind the scrub read in
 that lane:
 
 * a single error is corrected in place after the first slot, from the fourth on, that writes no overflow
-  entry, and ``ECC_CORRECTED`` counts one then,
+  entry,
 * an entry that fails in any other way (a double error, or a syndrome that names no codeword bit) is
   marked bad after the third slot,
 * an overflow write to the entry in an earlier slot cancels the correction or the mark, and the write's
@@ -1325,6 +1325,15 @@ that lane:
 Keys behind the correction read the corrected entry. Keys behind the mark fail the overflow check until
 the entry is written, and a lookup event that names the entry gives it as uncorrectable. Scrubbing never
 changes a key's result otherwise.
+
+``ECC_CORRECTED`` counts each scrub write and each in-place correction of an overflow entry. Its cycle is
+stated by slot, a slot being numbered by the cycle t in which a key taking it would be accepted, so that
+a maintenance slot has the number of a cycle in which ``tready`` was low or no key arrived. A key in slot t
+presents its result first in cycle t+LAT when every result ahead of it is accepted at once. A scrub write
+in slot t leaves the lane in cycle t+LAT−4, and a read of ``ECC_CORRECTED`` accepted in cycle t+LAT−1 or
+later counts it. An overflow correction that lands after slot t is first read by the key in slot t+1, and
+a read of ``ECC_CORRECTED`` accepted in cycle t+7 or later counts it. A read accepted earlier returns the
+count without the correction.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
@@ -2042,7 +2051,7 @@ the flush is open.
 
 Two rules came up while the statistics model was written and lie outside it. A flush must clear both
 banks of its lane, and it must take over the deltas of a record that the sweep is still gathering from
-the flow's banks (see `Ordering`_). Only planned tests cover them.
+the flow's banks (see `Ordering`_). ``FlushHitTest`` and ``FlushPartialSweepTest`` cover them.
 
 Rules settled by the models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2105,8 +2114,7 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each run below is a shipped model with one rule removed or weakened. Every counterexample is kept as a
-directed test, which the test plan describes. The tests of the scrubber and the flow counters are still
-planned.
+directed test, which the test plan describes.
 
 .. list-table::
    :header-rows: 1

@@ -1411,6 +1411,14 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - pops that meet entries not yet counted in ``ELOG_STATUS``, back-to-back pops, pops of an empty log
      - 3,000 cycles of sparse events and pops in about one cycle in three
      - log model of the test
+   * - ``err_log``
+     - ``corrections_counted_in_the_register_cycle``
+     - ``ECC_CORRECTED`` counts each correction in the cycle that the specification gives by slot and not
+       one cycle earlier, and ``ECC_UNCORRECTED`` counts in the arrival cycle, checked in every cycle
+     - scrub writes and overflow corrections of either lane, alone, in both lanes at once and back to
+       back, beside uncorrectable events
+     - the ``ECC_CORRECTED`` rule of the specification, taken to the log's input by the scrubber's
+       delays that the architecture states
    * - ``admit``
      - ``saturated_keys_tokens_and_maintenance``
      - at least 7W/8 keys in W cycles, one maintenance slot per M ticks, gaps of both banks on their

@@ -13,6 +13,14 @@ EVENT_DELAY = 2
 POP_DELAY = 1
 # a new entry shows in the register view from the third cycle after its event's arrival
 SHOWN_DELAY = 3
+# the scrubber registers a correction on its way to the log, one cycle after the scrub write leaves the
+# lane and two cycles after an overflow entry's in-place correction lands
+SCRUB_EXIT_TO_LOG = 1
+OVERFLOW_LANDING_TO_LOG = 2
+# ECC_CORRECTED counts a tree row from slot t + LAT - 1, three cycles after the scrub write leaves the lane
+# in t + LAT - 4, and an overflow entry from slot t + 7, four cycles after it lands behind slot t in t + 3
+SCRUB_EXIT_TO_COUNT = 3
+OVERFLOW_LANDING_TO_COUNT = 4
 
 
 class LogModel:
@@ -377,3 +385,55 @@ async def pop_in_first_cycle_shown(dut):
                          f"expected the entry from cycle {SHOWN_DELAY}")
     if view != {"entries": 0, "head_loc": 0, "head_count": 0}:
         raise CheckError(f"{view} after a pop of the only entry, which the register view counted")
+
+
+@cocotb.test()
+async def corrections_counted_in_the_register_cycle(dut):
+    """Scrub writes and overflow corrections of either lane, alone, together and back to back, show in
+    ECC_CORRECTED exactly from the cycle that the register rule gives, beside uncorrectable events that
+    ECC_UNCORRECTED counts in their arrival cycle."""
+    await start_clock(dut)
+    dut.event_valid.value = 0
+    dut.event_loc.value = 0
+    dut.corrected.value = 0
+    dut.pop.value = 0
+    dut.timestamp.value = 0
+    await reset(dut)
+
+    scrub_exits = {0: (10, 11, 13, 40, 41), 1: (10, 12, 13, 40, 50)}
+    overflow_landings = {0: (20, 30, 52), 1: (21, 30, 38)}
+    uncorrectable_arrivals = (11, 12, 22, 32, 43)
+
+    inputs = {}
+    counted_from = []
+    for lane in (0, 1):
+        for exit_cycle in scrub_exits[lane]:
+            inputs.setdefault(exit_cycle + SCRUB_EXIT_TO_LOG, 0)
+            inputs[exit_cycle + SCRUB_EXIT_TO_LOG] |= 1 << lane
+            counted_from.append(exit_cycle + SCRUB_EXIT_TO_COUNT)
+        for landing in overflow_landings[lane]:
+            arrival = landing + OVERFLOW_LANDING_TO_LOG
+            if inputs.get(arrival, 0) & (1 << lane):
+                raise CheckError(f"two corrections of lane {lane} reach the log in cycle {arrival}")
+            inputs[arrival] = inputs.get(arrival, 0) | 1 << lane
+            counted_from.append(landing + OVERFLOW_LANDING_TO_COUNT)
+    location = Location(1, 1, 0, 2, 5, 0, 9)
+
+    # cycle n runs from rising edge n to rising edge n + 1, and what is driven in it arrives in it
+    for cycle in range(64):
+        if cycle:
+            await FallingEdge(dut.clk)
+        uncorrectable = cycle in uncorrectable_arrivals
+        dut.corrected.value = inputs.get(cycle, 0)
+        dut.event_valid.value = int(uncorrectable) << port_of(location)
+        dut.event_loc.value = location.pack() << (32 * port_of(location)) if uncorrectable else 0
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        shown = cycle + 1
+        want = (sum(1 for first in counted_from if first <= shown),
+                sum(1 for arrival in uncorrectable_arrivals if arrival < shown))
+        got = (read(dut.ecc_corrected), read(dut.ecc_uncorrected))
+        if got != want:
+            raise CheckError(f"cycle {shown}: ECC_CORRECTED and ECC_UNCORRECTED read {got}, expected {want}")
+    if read(dut.ecc_corrected) != len(counted_from):
+        raise CheckError(f"{read(dut.ecc_corrected)} corrections counted of {len(counted_from)}")

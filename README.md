@@ -277,8 +277,9 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   and the test's scoreboard cannot tell from which key on the row is good again. Single errors on the
   lookup path, with keys running until the scrubber rewrites the row, are checked by
   `ScrubSingleErrorTest` (`protect`).
-- `ECC_CORRECTED` counts a correction one cycle after the error log's `corrected` input shows it. No
-  test compares that cycle with the cycle in which the scrub write leaves the lane.
+- The cycle in which `ECC_CORRECTED` counts a correction is checked only in the error log's unit test,
+  from the specification's slot rule and the scrubber's delays to the log. The top-level tests check
+  the count after each scrub, not the cycle.
 - Error injection covers node, rule-slot and overflow writes. Counter rows cannot be reached by a
   command, so the counter error tests plant their errors through the memory models, and the test of a
   third upset on an overflow entry marked bad plants it through the unit testbench.
