@@ -1634,11 +1634,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - a slave that raises AWREADY only once it has seen WVALID of the burst
      - the bursts offered
 
-Planned tests
--------------
+Corner cases and review rows
+----------------------------
 
-Each row of the design review that has no covering test, each counterexample of the protocol models and
-each corner case of the requirements has a planned top-level test. Row 1 of the design review is covered
+Each row of the design review, each counterexample of the protocol models and each corner case of the
+requirements has a covering test, with the exceptions below. Row 1 of the design review is covered
 by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11
 by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
 ``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
@@ -1646,29 +1646,21 @@ by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 b
 ``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest``, row 29
 by the unit test ``marked_entry_never_corrected`` and row 30 by ``ScrubWalkFromResetTest``. The corner
 cases of a move between trees and of a double-bit error on a key's leaf row are covered by
-``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
-leaf split under traffic by ``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``, and a
-fence issued while both lanes are stalled by ``FenceStallTest``. The rules that decide each outcome are
-stated in the interface specification, mostly under Ordering and Completions. Both tests below can be
-written for this build.
+``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
+``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, both lanes hitting one flow
+while the sweep reads and clears it by ``SweepHitTest``, and a fence issued while both lanes are
+stalled by ``FenceStallTest``. The rules that decide each outcome are
+stated in the interface specification, mostly under Ordering and Completions.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 60
-
-   * - Test
-     - Source
-     - Stimulus and check
-   * - ``FencePairTest``
-     - ordering rule for two fences or flushes
-     - FENCE then FENCE, and FENCE then FLUSH, back to back with writes between and after, outputs
-       stalled. Completions come in ring order, each after its own results, and no token of the second
-       or of a later write is admitted before the first completes.
-   * - ``LeafEccTest``
-     - corner case
-     - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys
-       take in a live tree, and then a single-bit error in the live row, with a key on the row in every
-       cycle. The spare error is ignored and the single error is corrected, so every key hits.
+Two cases have no top-level test. A second FENCE or FLUSH that reaches the parser while the first is
+held by stalled outputs is checked only in the units: the ``cmd_parse`` unit test
+``fence_holds_the_next`` holds the second fence and every command behind it until the first is done,
+``test_cpl_fences_and_flushes`` (``cmd_cpl``) releases fences and flushes in ring order, and the merger's
+assertion ``one_barrier_open`` checks in every top-level suite that no second fence or flush reaches the
+merger while one is open. ``HeldFenceTokenCountTest`` issues a FENCE under stalled outputs and, once
+it has completed, a FLUSH under a second stall. A double-bit error in the spare tree at the row that keys
+take in a live tree, beside a single-bit error in that live row, is not tested. ``LeafDoubleErrorTest``
+and ``ScrubSingleErrorTest`` place each error alone in a live tree.
 
 Cover points
 ------------
@@ -1717,7 +1709,7 @@ COUNT_ERROR, which the model does not give and ``CounterSaturationTest`` samples
    * - ``top.command.opcode``
      - 0x00 to 0x08, and other
      - every completion
-     - ``top`` (``RejectTest``), ``cover`` (``OpcodeOutputsTest``)
+     - ``top`` (``ValidationTest``), ``cover`` (``OpcodeOutputsTest``)
    * - ``top.command.status``
      - 0x00 to 0x05, 0x07 to 0x0E, 0x11 and 0x12
      - every completion
