@@ -500,7 +500,13 @@ count mostly sets the wiring and the output mux.
      - entry codeword, 700 bits
    * - token FIFO
      - 128 per lane
-     - token, 442 bits
+     - token, 443 bits
+   * - overflow mask FIFO
+     - 64 per lane
+     - mask half of an overflow write, 336 bits
+   * - command buffer
+     - 128, shared by both lanes
+     - command entry, 512 bits
    * - counter bank (2 per lane)
      - 65,536 in each bank, not per tree
      - counter codeword, 138 bits
@@ -533,7 +539,8 @@ Configurations
 --------------
 
 One configuration struct sets every size. The full size is the product. Simulation and the layout run
-use the reduced size, which keeps every format and changes only the array sizes.
+use the reduced size, which keeps every format and changes only the array sizes. A third, formal size
+(``SIZE`` 2, two trees and three levels with every array in flops) serves only the proofs.
 
 .. list-table::
    :header-rows: 1
