@@ -65,7 +65,8 @@ register header `include/ery_pce_regs.h`.
   failed record captured, and the block moves on as after a good response.
 - The register map of `doc/interface.rst` in full: rings, doorbells, control, status, token and
   maintenance shares, live masks, lane, command and ECC counters, the error log window, pacing and
-  interrupts. The header `include/ery_pce_regs.h` is checked against the block by the `regs` suite.
+  interrupts. `HeaderTest` (`regs` suite) compiles the header `include/ery_pce_regs.h` and checks it
+  against the register model of the testbench, against which it also checks every register of the block.
 
 ## Build and test
 
@@ -95,9 +96,8 @@ full-size top. `make pnr` synthesizes the reduced top with its units kept apart,
 `pnr/check_layout.py` fails it on any unrouted net, router DRC violation or negative slack in any unit.
 `make pnr-equiv` proves the routed netlist of each unit equal to its RTL module, and `make gls` runs one
 top-level test and a reset check from unknown values on the synthesized netlist. The tools behind each
-target, the
-simulator that `make test` uses by default, their versions and the scripts are in `tools/` (see
-`tools/README.rst`).
+target, the simulator that `make test` uses by default, their versions and the scripts are in `tools/`
+(see `tools/README.rst`).
 
 ## Configurations
 
@@ -238,7 +238,11 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
 - Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
-  starts with a full credit can fall below seven in eight.
+  starts with a full credit can fall below seven in eight. With keys, updates and maintenance saturated,
+  `MaintenanceProgressTest` measured 0.871 to 0.874 keys per cycle in its windows, against 0.875.
+- Synthesis of the reduced top with its units kept apart misses 575 MHz by 35 ps by its own estimate,
+  on the error log's dropped count (`upd_stored_q` to `dropped_q`). The error log's own layout meets the
+  clock with 240.5 ps of setup slack at WC.
 - The formal target proves that a key's reads of the tree tables, its overflow compare and the live
   mask of its result see all of a batch or none of it. The overflow proof leaves out scrub reads, with
   the in-place correction and the bad mark, and the compare's result on its way to the merger, whose
