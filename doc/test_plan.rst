@@ -1894,6 +1894,17 @@ more test has failed than without the fault (``COCOTB_MAX_FAILURES``), because o
 without the fault and fails with it kills the fault. The results name that test. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
 proved equivalent, or waived with a reason, at most two.
 
+Gate-level runs
+---------------
+
+``make gls`` runs two tests on the synthesized reduced top, one at a time, outside CI. The reset check
+(``gls-reset``, ``reset_leaves_controls_known`` in ``dv/gls/test_reset_x.py``) starts every register
+from an unknown value, holds ``rst_n`` low for four cycles and then checks for 4,000 cycles that every
+valid and ready output, ``irq`` and the burst fields of each valid AXI4 channel are known. It reads
+``STATUS`` once in the second half, so that the register port leaves its idle state, and fails if the read
+gets no response. ``gls-table1`` runs ``Table1Test`` of the ``top`` suite on the netlist. The README gives
+the last result of each.
+
 Models and proofs
 -----------------
 
