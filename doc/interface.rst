@@ -1326,14 +1326,14 @@ Keys behind the correction read the corrected entry. Keys behind the mark fail t
 the entry is written, and a lookup event that names the entry gives it as uncorrectable. Scrubbing never
 changes a key's result otherwise.
 
-``ECC_CORRECTED`` counts each scrub write and each in-place correction of an overflow entry. Its cycle is
-stated by slot, a slot being numbered by the cycle t in which a key taking it would be accepted, so that
-a maintenance slot has the number of a cycle in which ``tready`` was low or no key arrived. A key in slot t
-presents its result first in cycle t+LAT when every result ahead of it is accepted at once. A scrub write
-in slot t leaves the lane in cycle t+LAT−4, and a read of ``ECC_CORRECTED`` accepted in cycle t+LAT−1 or
-later counts it. An overflow correction that lands after slot t is first read by the key in slot t+1, and
-a read of ``ECC_CORRECTED`` accepted in cycle t+7 or later counts it. A read accepted earlier returns the
-count without the correction.
+``ECC_CORRECTED`` counts each scrub write and each in-place correction of an overflow entry, in a cycle
+stated by slot. Slot t is the slot that a key accepted in cycle t takes, and a maintenance slot has the
+number of a cycle in which ``tready`` was low or no key arrived. A key in slot t presents its result first
+in cycle t+LAT when every result ahead of it is accepted at once. A scrub write in slot t leaves the lane
+in cycle t+LAT−4, and a read of ``ECC_CORRECTED`` accepted in cycle t+LAT−1 or later counts it. An
+overflow correction that lands after slot t is first read by the key in slot t+1, and a read of
+``ECC_CORRECTED`` accepted in cycle t+7 or later counts it. A read accepted earlier returns the count
+without the correction.
 
 The error log records lookup, scrub, read-back and statistics events. An event at a location that an
 entry still in the log already holds adds one to that entry's repeat count. An event that finds the log
