@@ -4,8 +4,9 @@ Microarchitecture
 Eryngium-PCE classifies 336-bit keys against up to 65,536 non-overlapping megaflows. Each of the two
 lanes is a pipeline that moves one slot per cycle from admission to the result buffer and never stalls.
 A slot holds a key, an update token, a maintenance operation (initialization, scrub read or scrub write)
-or a bubble. A statistics gap is a bubble that admission grants to the counter banks. Every key is compared against every tree of its lane and against the lane's overflow table,
-and leaves after a fixed number of cycles with a hit, a miss or an error. Table updates travel the same
+or a bubble. A statistics gap is a bubble that admission grants to the counter banks. Every key is
+compared against every tree of its lane and against the lane's overflow table, and leaves after a fixed
+number of cycles with a hit, a miss or an error. Table updates travel the same
 pipeline as tokens and write at the stage that owns the table, so a key sees exactly the writes that
 entered its lane ahead of it.
 

@@ -66,7 +66,7 @@ register header `include/ery_pce_regs.h`.
 - The register map of `doc/interface.rst` in full: rings, doorbells, control, status, token and
   maintenance shares, live masks, lane, command and ECC counters, the error log window, pacing and
   interrupts. `HeaderTest` (`regs` suite) compiles the header `include/ery_pce_regs.h` and checks it
-  against the register model of the testbench, against which it also checks every register of the block.
+  against the testbench's register model, and checks every register of the block against that model.
 
 ## Build and test
 
