@@ -4,8 +4,9 @@ Microarchitecture
 Eryngium-PCE classifies 336-bit keys against up to 65,536 non-overlapping megaflows. Each of the two
 lanes is a pipeline that moves one slot per cycle from admission to the result buffer and never stalls.
 A slot holds a key, an update token, a maintenance operation (initialization, scrub read or scrub write)
-or a bubble. Every key is compared against every tree of its lane and against the lane's overflow table,
-and leaves after a fixed number of cycles with a hit, a miss or an error. Table updates travel the same
+or a bubble. A statistics gap is a bubble that admission grants to the counter banks. Every key is
+compared against every tree of its lane and against the lane's overflow table, and leaves after a fixed
+number of cycles with a hit, a miss or an error. Table updates travel the same
 pipeline as tokens and write at the stage that owns the table, so a key sees exactly the writes that
 entered its lane ahead of it.
 
@@ -214,15 +215,20 @@ entries of 700 bits take about half a million XOR gates per lane, which is small
 and they are cut into groups of 64 bits so that they fit the cycle beside the compare. A scrub read of an
 entry is decoded once more from the capture register over three cycles (partial syndromes, syndrome and
 parity, flip), on a copy of that register. A single error is corrected through the table's one write port
-in the first cycle after that in which no slot writes the table, and a double or other uncorrectable
+in the first cycle after the decode in which no slot writes the table, and a double or other uncorrectable
 error sets the entry's bad mark. A slot that writes the entry first cancels either, and only a write
 clears the mark. An entry with a bad mark is never corrected, because a further upset can make it look
 like a single error and the correction would then write a clean codeword of wrong data.
-The unit reports each scrub read once to the scrubber, after the correction has landed or been dropped.
-The scrubber holds the tree rows' events of that read until the report arrives, so the overflow event
-reaches the log first, and it counts the correction in ``ECC_CORRECTED``. Because the correction needs
-no scrub write slot, one scrub can correct the overflow entry and one tree row. An overflow error on a key that the full decode finds correctable
-reaches the scrubber as a hint, as a correctable tree row does.
+The unit reports each scrub read once to the scrubber, in the cycle after the correction has landed or
+been dropped. The scrubber holds the tree rows' events of that read until the report arrives, so the
+overflow event reaches the log first. Because the correction needs no scrub write slot, one scrub can
+correct the overflow entry and one tree row. An overflow error on a key that the full decode finds
+correctable reaches the scrubber as a hint, as a correctable tree row does.
+
+The scrubber registers each correction on its way to the error log, so a correction reaches the log one
+cycle after the scrub write leaves the lane, or two cycles after an overflow entry's correction lands.
+The log registers it once more before it adds it to ``ECC_CORRECTED``, which therefore counts it two
+cycles after its arrival, one cycle later than an uncorrectable event counts in ``ECC_UNCORRECTED``.
 
 The error log (``ery_err_log``) is one unit for both lanes, with an input register, a compare stage and
 an update stage. The compare stage compares each event with the 16 entries and with the events in the
@@ -495,7 +501,13 @@ count mostly sets the wiring and the output mux.
      - entry codeword, 700 bits
    * - token FIFO
      - 128 per lane
-     - token, 442 bits
+     - token, 443 bits
+   * - overflow mask FIFO
+     - 64 per lane
+     - mask half of an overflow write, 336 bits
+   * - command buffer
+     - 128, shared by both lanes
+     - command entry, 512 bits
    * - counter bank (2 per lane)
      - 65,536 in each bank, not per tree
      - counter codeword, 138 bits
@@ -528,7 +540,8 @@ Configurations
 --------------
 
 One configuration struct sets every size. The full size is the product. Simulation and the layout run
-use the reduced size, which keeps every format and changes only the array sizes.
+use the reduced size, which keeps every format and changes only the array sizes. A third, formal size
+(``SIZE`` 2, two trees and three levels with every array in flops) serves only the proofs.
 
 .. list-table::
    :header-rows: 1
