@@ -635,6 +635,28 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        that make the spare live or not, with random output stalls of 1 to 150 cycles on either or both
        lanes and key rates changed per lane
      - model at each key's stamp, fence rules
+   * - ``update``
+     - ``FencePairTest``
+     - completions in ring order, each FENCE or FLUSH completing only after every result ahead of it in
+       both lanes, the first only after the lane 0 stall, no key of either lane at a stamp past the
+       second FENCE or FLUSH accepted before the completion write of the first is issued, and lane 1
+       admitting keys behind every write between them meanwhile
+     - a flow rewrite, a FENCE, two rewrites, a second FENCE and two rewrites, then the same with a
+       delete and a FLUSH of the deleted flow in place of the second FENCE, keys of every rule in every
+       cycle of both lanes, lane 0 stalled for 450 cycles and lane 1 for 200 from before the commands
+     - model at each key's stamp, fence rules, flush counts of the statistics model
+   * - ``update``
+     - ``LeafEccTest``
+     - with the spare's double error alone, every key hitting, an empty log and both ECC counters zero;
+       with the single error, error results in both lanes until the lookup's hint has the row scrubbed,
+       no key meeting it later than the specification's recovery bound and every key after it hitting;
+       ECC_CORRECTED 2, ECC_UNCORRECTED equal to the uncorrectable events logged, the lookup entries
+       with the model's repeat counts, one correctable scrub entry per lane for the live row, an
+       uncorrectable scrub entry per lane for the spare's row, IRQ_STATUS bit 2
+     - exact-port rules in tree 0, the same nodes in the spare and a double error in the spare's slot at
+       the key's leaf row, then a single error injected into the live slot, keys of that slot in every
+       cycle of both lanes, ``SCRUB_PERIOD`` 0
+     - model, error log model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -1652,15 +1674,13 @@ while the sweep reads and clears it by ``SweepHitTest``, and a fence issued whil
 stalled by ``FenceStallTest``. The rules that decide each outcome are
 stated in the interface specification, mostly under Ordering and Completions.
 
-Two cases have no top-level test. A second FENCE or FLUSH that reaches the parser while the first is
-held by stalled outputs is checked only in the units: the ``cmd_parse`` unit test
+A second FENCE or FLUSH that reaches the parser while the first is held by stalled outputs is covered
+by ``FencePairTest``. The same rule is also checked in the units, where the ``cmd_parse`` unit test
 ``fence_holds_the_next`` holds the second fence and every command behind it until the first is done,
 ``test_cpl_fences_and_flushes`` (``cmd_cpl``) releases fences and flushes in ring order, and the merger's
 assertion ``one_barrier_open`` checks in every top-level suite that no second fence or flush reaches the
-merger while one is open. ``HeldFenceTokenCountTest`` issues a FENCE under stalled outputs and, once
-it has completed, a FLUSH under a second stall. A double-bit error in the spare tree at the row that keys
-take in a live tree, beside a single-bit error in that live row, is not tested. ``LeafDoubleErrorTest``
-and ``ScrubSingleErrorTest`` place each error alone in a live tree.
+merger while one is open. A double-bit error in the spare tree at the row that keys take in a live tree,
+followed by a single-bit error in that live row, is covered by ``LeafEccTest``.
 
 Cover points
 ------------

@@ -4,10 +4,12 @@ import pyuvm
 
 from dv.builder import Builder
 from dv.gen.mixes import generate
-from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, Opcode, Result, Rule
-from dv.model import fence, map_write, node_write, nop, slot_write
+from dv.model import RULE_CODE, CmdStatus, Key, Lengths, Node, NodeKind, Opcode, Result, Rule, SlotData
+from dv.model import fence, flush, map_write, node_write, nop, slot_write
 from dv.model import regs as regmap
+from dv.model.elog import ELOG_STATUS, LEVEL_LEAF, SOURCE_LOOKUP, SOURCE_SCRUB, Location
 from dv.tb import EryTest
+from dv.tb.ext_env import ExtTest, PortTree
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import InRuleKeys, RuleKeys
 from dv.tests.test_top import next_split
@@ -859,3 +861,208 @@ class RandomUpdatesTest(UpdateTest):
         self.logger.info("steps %s, %d tokens", tally, env.host.tokens)
         bench.check(min(tally.values()) >= 3, f"steps {tally}: a kind of step came up fewer than three times")
         await self.finish(env)
+
+
+PAIR_FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
+SPARE_FLOW = 99
+
+
+def slot_codeword(rule, positions):
+    return RULE_CODE.inject(RULE_CODE.encode(SlotData.of_rule(rule).pack()), positions)
+
+
+# keys of one lane by accepted cycle and stamp, once their results are in
+def accepted_stamps(board):
+    return list(zip(board.accepted_log, board.stamp_log))
+
+
+def last_handshake_ahead(env, lane, position):
+    return max((cycle for cycle, stamp in env.handshakes[lane] if stamp <= position), default=None)
+
+
+@pyuvm.test()
+class FencePairTest(ExtTest):
+    """A FENCE followed by a second FENCE, then a FENCE followed by a FLUSH, each pair back to back in the
+    ring with writes between and after, issued while both outputs hold results ahead of the first. Lane 1
+    is stalled for a shorter time, so that it admits keys while the first is still open."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        await env.setup()
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, PAIR_FLOWS)
+        stalls = (450, 200)
+        fresh = iter(range(100, 200))
+
+        for kind in ("FENCE", "FLUSH"):
+            env.keys([tree.rule(flow) for flow in sorted(tree.rules)], rate=1.0)
+            await bench.wait(3 * env.latency)
+            stall_start = bench.cycle + 2
+            for lane, length in zip(LANES, stalls):
+                stall_outputs(env, (lane,), stall_start, length)
+            await bench.wait(env.latency + 8)
+
+            # flow rewrites ahead, between and after, so that every stamp has its own answers
+            flows = sorted(tree.rules)
+            victim, others = flows[0], flows[1:]
+            ahead = [tree.rewrite(others[0], next(fresh))]
+            between = [tree.rewrite(others[1], next(fresh)), tree.rewrite(others[2], next(fresh))]
+            if kind == "FLUSH":
+                between.append(tree.delete(victim))
+                second = flush(victim)
+            else:
+                second = fence()
+            after = [tree.rewrite(others[3], next(fresh)), tree.rewrite(others[4], next(fresh))]
+            start = len(env.ring.history)
+            env.submit(ahead + [fence()] + between + [second] + after)
+            await env.wait_commands(limit=4000)
+            done = env.ring.history[start:]
+            first = done[len(ahead)]
+            closing = done[len(ahead) + 1 + len(between)]
+            env.stop_keys()
+            await env.drain()
+            env.check_answers()
+
+            written = [command.written for command in done]
+            bench.check(all(earlier < later for earlier, later in zip(written, written[1:])),
+                        f"FENCE, {kind}: completions written in cycles {written}, not in ring order")
+            bench.check(first.written >= stall_start + stalls[0],
+                        f"FENCE, {kind}: first completion written in cycle {first.written}, lane 0 was stalled "
+                        f"until cycle {stall_start + stalls[0]}")
+
+            # each completes only once every result ahead of it has been accepted
+            for barrier, name in ((first, "FENCE"), (closing, kind)):
+                for lane in LANES:
+                    last = last_handshake_ahead(env, lane, barrier.position)
+                    bench.check(last is not None and last < barrier.written,
+                                f"FENCE, {kind}: {name} at token {barrier.position} completion written in cycle "
+                                f"{barrier.written}, lane {lane} accepted a result ahead of it in cycle {last}")
+            for lane, length in zip(LANES, stalls):
+                held = [cycle for cycle, stamp in env.handshakes[lane]
+                        if stamp <= first.position and cycle >= stall_start + length]
+                bench.check(held, f"FENCE, {kind}: lane {lane} held no result from ahead of the first FENCE when "
+                                  f"its stall ended")
+
+            # while the first is open, keys may pass the writes between but never the second's token
+            meanwhile = {}
+            for lane, board in zip(LANES, env.scoreboards):
+                admitted = [(accepted, stamp) for accepted, stamp in accepted_stamps(board)
+                            if accepted + 2 <= first.issued]
+                early = [(accepted, stamp) for accepted, stamp in admitted if stamp > closing.position]
+                bench.check(not early,
+                            f"FENCE, {kind}: lane {lane} keys (accepted cycle, stamp) {early[:4]} passed the {kind} "
+                            f"at token {closing.position} before the completion write of the FENCE at token "
+                            f"{first.position} was issued in cycle {first.issued}")
+                meanwhile[lane] = sorted({stamp for _, stamp in admitted if stamp > first.position})
+            self.logger.info("FENCE, %s at tokens %d and %d, completions written in cycles %d and %d; stamps of "
+                             "keys admitted while the first was open, by lane: %s", kind, first.position,
+                             closing.position, first.written, closing.written, meanwhile)
+            bench.check(meanwhile[1] and meanwhile[1][-1] == closing.position,
+                        f"FENCE, {kind}: lane 1 admitted keys at stamps {meanwhile[1]} while the first FENCE was "
+                        f"open, expected keys behind every write between, at stamp {closing.position}")
+            env.check_stats(drained=False)
+
+        await env.final_drain()
+        await env.check_final_stamp()
+
+
+async def wait_corrected(env, key, limit):
+    start = env.bench.cycle
+    while not all(key in board.corrected for board in env.scoreboards):
+        if env.bench.cycle - start > limit:
+            lanes = [board.lane for board in env.scoreboards if key not in board.corrected]
+            env.bench.fail(f"{key[0]} not read corrected in lanes {lanes} within {limit} cycles")
+        await env.bench.wait(50)
+        env.check_answers()
+    return env.bench.cycle - start
+
+
+@pyuvm.test()
+class LeafEccTest(ExtTest):
+    """A double-bit error in the spare tree's leaf row at the index that keys take in tree 0, then a
+    single-bit error in that row of tree 0, with a key on the row in every cycle of both lanes and the
+    scrub walk stopped."""
+
+    budget = 30_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        await env.setup(inject=True)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, PAIR_FLOWS)
+        rule, row, slot = tree.rules[6]
+        spare = cfg.spare
+        live_place = (0, LEVEL_LEAF, slot, row)
+        spare_place = (spare, LEVEL_LEAF, slot, row)
+
+        # the spare's nodes lead the same keys to the same leaf row, which holds the double error
+        await env.load(PortTree(spare, base_row=4).node_commands()
+                       + [slot_write(spare, row, slot, Rule(SPARE_FLOW, rule.value, rule.lengths), inject=[30, 300])])
+        before = [dict(board.answers) for board in env.scoreboards]
+        env.keys([rule], rate=1.0)
+        await bench.wait(600)
+        env.check_answers()
+        for board, old in zip(env.scoreboards, before):
+            hits = board.answers.get(1, 0) - old.get(1, 0)
+            errors = board.answers.get(2, 0) - old.get(2, 0)
+            bench.check(hits >= 400 and not errors,
+                        f"lane {board.lane}: {hits} hits and {errors} errors with the double error in the spare")
+        counts = await env.ecc_counts()
+        status = await env.regs.read(ELOG_STATUS)
+        bench.check(counts == (0, 0) and status == 0,
+                    f"ECC counts {counts} and ELOG_STATUS {status:#x} with only the spare's double error planted")
+
+        # the single error in tree 0 gives error results until the lookup's hint has it scrubbed
+        position = 77
+        codeword = slot_codeword(rule, [position])
+        await env.load([tree.rewrite(6, inject=[position])])
+        took = await wait_corrected(env, (live_place, codeword), 4000)
+        for board in env.scoreboards:
+            board.kept = []
+        await bench.wait(400)
+        env.stop_keys()
+        await env.drain()
+        env.check_answers()
+
+        share = 8
+        maint = 8
+        bound = 4 * maint * (share + 1) + 2 * cfg.max_batch + 2 * env.latency + 8
+        key = (live_place, codeword)
+        for board in env.scoreboards:
+            bench.check(key in board.first_error, f"lane {board.lane}: no error result from the single error")
+            recovery = board.last_error[key] - board.first_error[key] - env.latency
+            bench.check(recovery <= bound,
+                        f"lane {board.lane}: a key admitted {recovery} cycles after the first error result still "
+                        f"met the single error, bound {bound}")
+            wrong = [(record.tag, res.verdict()) for record, res in board.kept if res.verdict() != (HIT, 0, 6)]
+            bench.check(board.kept and not wrong,
+                        f"lane {board.lane}: {len(wrong)} of {len(board.kept)} keys after the correction did not "
+                        f"hit flow 6, first {wrong[:2]}")
+            self.logger.info("measured: lane %d keys met the single error from cycle %d to %d", board.lane,
+                             board.first_error[key], board.last_error[key])
+            board.kept = None
+        self.logger.info("measured: single error read corrected in both lanes %d cycles after its write", took)
+
+        # one correction per lane, and the spare's row logged by the same scrubs as uncorrectable
+        corrected, uncorrected = await env.ecc_counts()
+        irq = await env.regs.read(regmap.IRQ_STATUS)
+        entries, dropped = await env.read_log()
+        self.logger.info("measured: ECC_CORRECTED %d, ECC_UNCORRECTED %d, log %s", corrected, uncorrected,
+                         ", ".join(f"{entry.location} x{entry.count + 1}" for entry in entries))
+        single = [Location(SOURCE_SCRUB, 0, lane, *live_place) for lane in LANES]
+        double = [Location(SOURCE_SCRUB, 1, lane, *spare_place) for lane in LANES]
+        problems = env.elog.check_entries(entries, dropped, expect_scrub=single + double)
+        problems += [f"entry for {entry.location}" for entry in entries
+                     if entry.location.source != SOURCE_LOOKUP and entry.location not in single + double]
+        problems += [f"{entry.location} logged {entry.count + 1} times" for entry in entries
+                     if entry.location in single and entry.count]
+        bench.check(not problems, "error log: " + "; ".join(problems))
+        bench.check(corrected == 2, f"ECC_CORRECTED reads {corrected}, expected one correction in each lane")
+        events = sum(entry.count + 1 for entry in entries if entry.location.uncorrectable)
+        bench.check(uncorrected == events, f"ECC_UNCORRECTED reads {uncorrected}, the log holds {events} events")
+        bench.check(irq & regmap.IRQ_ECC, f"IRQ_STATUS {irq:#x} lacks the ECC event bit")
+        env.elog.reset()
+        await env.check_final_stamp()
