@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who were given only the requirements and the plan.
 Each row below is a fault that was shown with a concrete case, the change made to the design, and the
-test or run that covers it. Row 20 is a stated limit and has no covering test.
+test or run that covers it.
 
 First review
 ------------
@@ -220,7 +220,7 @@ are the rest.
      - medium
      - No change to the design. The specification states that the write target holds for table writes
        and gives the flush rate separately. The README lists the limit.
-     - none, because the rate is a stated limit
+     - ``FlushRateTest``, which measures the rate against the specification's figure
    * - 21
      - An interconnect that raises AWREADY only once WVALID is high deadlocks a write channel that waits
        for AWREADY before its data.

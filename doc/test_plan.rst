@@ -657,6 +657,15 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        the key's leaf row, then a single error injected into the live slot, keys of that slot in every
        cycle of both lanes, ``SCRUB_PERIOD`` 0
      - model, error log model
+   * - ``update``
+     - ``FlushRateTest``
+     - cycles from one applied delete to the next, in each lane, at most 10 % above LAT + 20, no key
+       behind a FLUSH admitted before the completion write of the FLUSH ahead of it is issued, flush
+       counts
+     - 32 pairs of a delete and a FLUSH of the deleted flow on exact-port rules in trees 0 and 1, keys of
+       every rule in every cycle of both lanes, outputs ready, sweep stopped, the first four pairs
+       left out of the rate
+     - the specification's flush rate, model, statistics model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -1665,8 +1674,9 @@ by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWr
 by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
 ``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
 14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 24 by
-``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest``, row 29
-by the unit test ``marked_entry_never_corrected`` and row 30 by ``ScrubWalkFromResetTest``. The corner
+``OverflowSingleErrorTest``, row 20 by ``FlushRateTest``, row 26 by ``ReadBatchTest``, row 28 by
+``OverflowDoubleErrorTest``, row 29 by the unit test ``marked_entry_never_corrected`` and row 30 by
+``ScrubWalkFromResetTest``. The corner
 cases of a move between trees and of a double-bit error on a key's leaf row are covered by
 ``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
 ``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, both lanes hitting one flow
@@ -1680,7 +1690,10 @@ by ``FencePairTest``. The same rule is also checked in the units, where the ``cm
 ``test_cpl_fences_and_flushes`` (``cmd_cpl``) releases fences and flushes in ring order, and the merger's
 assertion ``one_barrier_open`` checks in every top-level suite that no second fence or flush reaches the
 merger while one is open. A double-bit error in the spare tree at the row that keys take in a live tree,
-followed by a single-bit error in that live row, is covered by ``LeafEccTest``.
+followed by a single-bit error in that live row, is covered by ``LeafEccTest``. The flush rate of row 20
+is measured by ``FlushRateTest`` against the rate that the interface specification gives for a stream of
+deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size), with at most 10 % above it
+taken as about. That test fails and is listed among the known issues.
 
 Cover points
 ------------

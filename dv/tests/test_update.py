@@ -1066,3 +1066,82 @@ class LeafEccTest(ExtTest):
         bench.check(irq & regmap.IRQ_ECC, f"IRQ_STATUS {irq:#x} lacks the ECC event bit")
         env.elog.reset()
         await env.check_final_stamp()
+
+
+@pyuvm.test(expect_fail=True)
+class FlushRateTest(ExtTest):
+    """A ring of delete and flush pairs, each flush naming the flow just deleted, with keys of every flow in
+    every cycle of both lanes, both outputs ready and the sweep stopped."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        env.ring.cmd_log2 = 8
+        await env.setup()
+        trees = [PortTree(0, base_row=4), PortTree(1, base_row=4)]
+        groups = [range(16, 32), range(40, 56)]
+        for tree, flows in zip(trees, groups):
+            await env.install(tree, list(flows))
+        env.keys([tree.rule(flow) for tree in trees for flow in tree.rules], rate=1.0)
+        await bench.wait(3 * env.latency)
+
+        commands = []
+        for tree, flows in zip(trees, groups):
+            for flow in flows:
+                commands += [tree.delete(flow), flush(flow)]
+        start = len(env.ring.history)
+        env.submit(commands)
+        await env.wait_commands(limit=200 * len(commands))
+        env.stop_keys()
+        await env.drain()
+        env.check_answers()
+        done = env.ring.history[start:]
+        deletes = [command.position for command in done[0::2]]
+        flushes = done[1::2]
+
+        # a flush holds every later flush, and the delete behind it, until its completion write is issued
+        for earlier, later in zip(flushes, flushes[1:]):
+            for lane, board in zip(LANES, env.scoreboards):
+                early = [(accepted, stamp) for accepted, stamp in accepted_stamps(board)
+                         if accepted + 2 <= earlier.issued and stamp > later.position]
+                bench.check(not early,
+                            f"lane {lane} keys (accepted cycle, stamp) {early[:4]} passed the flush at token "
+                            f"{later.position} before the completion write of the flush at token "
+                            f"{earlier.position} was issued in cycle {earlier.issued}")
+
+        # a write is applied in a lane before the first key behind it enters, two cycles after its handshake
+        warm = 4
+        completions = [command.written for command in flushes[warm:]]
+        self.logger.info("measured: flush completions %.1f cycles apart",
+                         (completions[-1] - completions[0]) / (len(completions) - 1))
+        rates = []
+        for lane, board in zip(LANES, env.scoreboards):
+            applied = [board.first_accept_above(position) for position in deletes[warm:]]
+            bench.check(None not in applied, f"lane {lane}: no key behind some of the deletes")
+            per_write = (applied[-1] - applied[0]) / (len(applied) - 1)
+            gaps = [later - earlier for earlier, later in zip(applied, applied[1:])]
+            self.logger.info("measured: lane %d applied %d deletes in %d cycles, %.1f cycles a write (%d to %d), "
+                             "stated LAT + 20 = %d", lane, len(applied), applied[-1] - applied[0], per_write,
+                             min(gaps), max(gaps), env.latency + 20)
+            rates.append(per_write)
+
+        # where a pair's cycles go, from the latest slot each flush can have taken in the later lane
+        entered = [max(board.first_accept_above(command.position) for board in env.scoreboards) + 1
+                   for command in flushes[warm:]]
+        trip = [command.issued - enter for command, enter in zip(flushes[warm:], entered)]
+        restart = [enter - command.issued for command, enter in zip(flushes[warm:], entered[1:])]
+        self.logger.info("measured: flush from its admission in the later lane to its completion write %.1f "
+                         "cycles, from that write to the next flush's admission %.1f",
+                         sum(trip) / len(trip), sum(restart) / len(restart))
+
+        # every flow that keys hit has been flushed once its rule was gone
+        env.check_stats()
+        await env.check_final_stamp()
+
+        # about LAT + 20 is taken as at most 10 % above it
+        limit = 1.1 * (env.latency + 20)
+        for lane, per_write in zip(LANES, rates):
+            bench.check(per_write <= limit,
+                        f"lane {lane}: a delete and flush pair took {per_write:.1f} cycles, the specification "
+                        f"gives about LAT + 20 = {env.latency + 20}")

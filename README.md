@@ -172,6 +172,7 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Table writes applied, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 270.2 and 270.9 M/s (0.470 and 0.471 per cycle), no key dropped | `make test` (`top_4`, `WriteRateTest`) |
 | The same with keys in bursts of 100 cycles and gaps of 93, from a source holding ⌈L/N⌉ + B + 1 = 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s (0.472 and 0.471 per cycle), no key dropped, at most 29 keys held | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
+| Delete and flush pairs, keys of every rule offered in every cycle of both lanes, outputs ready, no export record outstanding | about LAT + 20 cycles a pair by the specification (44 at reduced size, 65 at full size), no requirement | not met: 53.7 cycles a pair in each lane at reduced size (see known issues) | `make test` (`update`, `FlushRateTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in 18 minutes with one job on a machine under a load of about 30 on eight cores (8 minutes of process time); 12 proofs and 11 cover runs took 52 s with 8 jobs before the overflow and tree-map proofs, which add about 21 s of process time; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 67.5 minutes (4,040 s in make), passed, on the commit that added the compiler cache, with other jobs on the machine for its first 22 minutes and a second `make test` beside its last 25; 18,332 s of CPU (lint 257, elab 21, formal 476, test 5,577, coverage 8,642, mutants 3,359) | `.ci/run` |
@@ -296,6 +297,11 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
 - A flush completion waits for every export record issued before it opened, of any flow, and only one
   fence or flush is open at a time, so streams of delete and flush run far below the table-write rate
   (one flush per lane trip and record response).
+- `FlushRateTest` (`update`) fails and is marked as an expected failure. A stream of delete and flush
+  pairs applies one delete every 53.7 cycles at reduced size with keys of every rule offered in both
+  lanes, where the specification gives about LAT + 20 = 44 cycles and the test allows 10 % above that.
+  Each flush takes 46.9 cycles from its admission in the later lane to the issue of its completion
+  write, and the next flush enters 6.0 cycles after that.
 - The completion buffer (128 x 31 bits) sits in flops inside the completion writer rather than behind
   the RAM wrapper, and so does the record writer's queue of the flows of sent export records (128 x 16
   bits). Each is under the wrapper's flop limit of 4,096 bits.
