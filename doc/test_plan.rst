@@ -1669,16 +1669,15 @@ Corner cases and review rows
 ----------------------------
 
 Each row of the design review, each counterexample of the protocol models and each corner case of the
-requirements has a covering test, with the exceptions below. Row 1 of the design review is covered
+requirements has a covering test. Row 1 of the design review is covered
 by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11
 by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
 ``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
-14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 24 by
-``OverflowSingleErrorTest``, row 20 by ``FlushRateTest``, row 26 by ``ReadBatchTest``, row 28 by
+14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 20 by
+``FlushRateTest``, row 24 by ``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by
 ``OverflowDoubleErrorTest``, row 29 by the unit test ``marked_entry_never_corrected`` and row 30 by
-``ScrubWalkFromResetTest``. The corner
-cases of a move between trees and of a double-bit error on a key's leaf row are covered by
-``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
+``ScrubWalkFromResetTest``. The corner cases of a move between trees and of a double-bit error on a
+key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
 ``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, both lanes hitting one flow
 while the sweep reads and clears it by ``SweepHitTest``, and a fence issued while both lanes are
 stalled by ``FenceStallTest``. The rules that decide each outcome are
@@ -1690,10 +1689,11 @@ by ``FencePairTest``. The same rule is also checked in the units, where the ``cm
 ``test_cpl_fences_and_flushes`` (``cmd_cpl``) releases fences and flushes in ring order, and the merger's
 assertion ``one_barrier_open`` checks in every top-level suite that no second fence or flush reaches the
 merger while one is open. A double-bit error in the spare tree at the row that keys take in a live tree,
-followed by a single-bit error in that live row, is covered by ``LeafEccTest``. The flush rate of row 20
-is measured by ``FlushRateTest`` against the rate that the interface specification gives for a stream of
-deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size), with at most 10 % above it
-taken as about. That test fails and is listed among the known issues.
+followed by a single-bit error in that live row, is covered by ``LeafEccTest``. ``FlushRateTest``
+measures the flush rate of row 20 against the rate that the interface specification gives for a stream
+of deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size). Because the figure is
+approximate, the test accepts up to 10 % above it. The test fails, so it is marked as an expected
+failure and listed among the known issues.
 
 Cover points
 ------------
