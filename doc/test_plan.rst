@@ -635,6 +635,37 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        that make the spare live or not, with random output stalls of 1 to 150 cycles on either or both
        lanes and key rates changed per lane
      - model at each key's stamp, fence rules
+   * - ``update``
+     - ``FencePairTest``
+     - completions in ring order, each FENCE or FLUSH completing only after every result ahead of it in
+       both lanes, the first only after the lane 0 stall, no key of either lane at a stamp past the
+       second FENCE or FLUSH accepted before the completion write of the first is issued, and lane 1
+       admitting keys behind every write between them meanwhile
+     - a flow rewrite, a FENCE, two rewrites, a second FENCE and two rewrites, then the same with a
+       delete and a FLUSH of the deleted flow in place of the second FENCE, keys of every rule in every
+       cycle of both lanes, lane 0 stalled for 450 cycles and lane 1 for 200 from before the commands
+     - model at each key's stamp, fence rules, flush counts of the statistics model
+   * - ``update``
+     - ``LeafEccTest``
+     - with the spare's double error alone, every key hitting, an empty log and both ECC counters zero;
+       with the single error, error results in both lanes until the lookup's hint has the row scrubbed,
+       no key meeting it later than the specification's recovery bound and every key after it hitting;
+       ECC_CORRECTED 2, ECC_UNCORRECTED equal to the uncorrectable events logged, the lookup entries
+       with the model's repeat counts, one correctable scrub entry per lane for the live row, an
+       uncorrectable scrub entry per lane for the spare's row, IRQ_STATUS bit 2
+     - exact-port rules in tree 0, the same nodes in the spare and a double error in the spare's slot at
+       the key's leaf row, then a single error injected into the live slot, keys of that slot in every
+       cycle of both lanes, ``SCRUB_PERIOD`` 0
+     - model, error log model
+   * - ``update``
+     - ``FlushRateTest``
+     - cycles from one applied delete to the next, in each lane, at most 10 % above LAT + 20, no key
+       behind a FLUSH admitted before the completion write of the FLUSH ahead of it is issued, flush
+       counts
+     - 32 pairs of a delete and a FLUSH of the deleted flow on exact-port rules in trees 0 and 1, keys of
+       every rule in every cycle of both lanes, outputs ready, sweep stopped, the first four pairs
+       left out of the rate
+     - the specification's flush rate, model, statistics model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -1638,29 +1669,31 @@ Corner cases and review rows
 ----------------------------
 
 Each row of the design review, each counterexample of the protocol models and each corner case of the
-requirements has a covering test, with the exceptions below. Row 1 of the design review is covered
+requirements has a covering test. Row 1 of the design review is covered
 by ``OverflowBackToBackTest``, row 3 by ``BackpressureTest``, row 7 by ``StampWrapTest``, rows 2 and 11
 by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 by ``WriteRateTest``,
 ``BurstyWriteRateTest`` and ``OverflowWriteRateTest``, and row 13 by ``OverflowLargestBatchTest``. Row
-14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 24 by
-``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by ``OverflowDoubleErrorTest``, row 29
-by the unit test ``marked_entry_never_corrected`` and row 30 by ``ScrubWalkFromResetTest``. The corner
-cases of a move between trees and of a double-bit error on a key's leaf row are covered by
-``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
+14 is covered by ``OverflowSingleErrorTest`` and ``OverflowDoubleErrorTest``, row 20 by
+``FlushRateTest``, row 24 by ``OverflowSingleErrorTest``, row 26 by ``ReadBatchTest``, row 28 by
+``OverflowDoubleErrorTest``, row 29 by the unit test ``marked_entry_never_corrected`` and row 30 by
+``ScrubWalkFromResetTest``. The corner cases of a move between trees and of a double-bit error on a
+key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
 ``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, both lanes hitting one flow
 while the sweep reads and clears it by ``SweepHitTest``, and a fence issued while both lanes are
 stalled by ``FenceStallTest``. The rules that decide each outcome are
 stated in the interface specification, mostly under Ordering and Completions.
 
-Two cases have no top-level test. A second FENCE or FLUSH that reaches the parser while the first is
-held by stalled outputs is checked only in the units: the ``cmd_parse`` unit test
+A second FENCE or FLUSH that reaches the parser while the first is held by stalled outputs is covered
+by ``FencePairTest``. The same rule is also checked in the units, where the ``cmd_parse`` unit test
 ``fence_holds_the_next`` holds the second fence and every command behind it until the first is done,
 ``test_cpl_fences_and_flushes`` (``cmd_cpl``) releases fences and flushes in ring order, and the merger's
 assertion ``one_barrier_open`` checks in every top-level suite that no second fence or flush reaches the
-merger while one is open. ``HeldFenceTokenCountTest`` issues a FENCE under stalled outputs and, once
-it has completed, a FLUSH under a second stall. A double-bit error in the spare tree at the row that keys
-take in a live tree, beside a single-bit error in that live row, is not tested. ``LeafDoubleErrorTest``
-and ``ScrubSingleErrorTest`` place each error alone in a live tree.
+merger while one is open. A double-bit error in the spare tree at the row that keys take in a live tree,
+followed by a single-bit error in that live row, is covered by ``LeafEccTest``. ``FlushRateTest``
+measures the flush rate of row 20 against the rate that the interface specification gives for a stream
+of deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size). Because the figure is
+approximate, the test accepts up to 10 % above it. The test fails, so it is marked as an expected
+failure and listed among the known issues.
 
 Cover points
 ------------
