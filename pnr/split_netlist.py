@@ -96,6 +96,12 @@ def port_bits(lines):
     return ports
 
 
+def net_name(item):
+    """A net as the body's connections spell it: an escaped name keeps the space that ends it."""
+    item = item.strip()
+    return item + " " if item.startswith("\\") else item
+
+
 def expand(expression, parent_ports):
     expression = expression.strip()
     if expression.startswith("{"):
@@ -110,7 +116,7 @@ def expand(expression, parent_ports):
             width, value = CONSTANT.match(item).groups()
             bits.extend(["1'b0"] * int(width))
         else:
-            bits.append(item)
+            bits.append(net_name(item))
     return bits
 
 
@@ -154,13 +160,18 @@ def hollow(unit, modules):
         if bit not in read:
             continue
         if bit in parent_outputs:
-            name = "\\from_" + bit + " "
+            name = "\\from_" + bit.strip().lstrip("\\") + " "
             renamed[bit] = name
             new_inputs.append(name)
         else:
             new_inputs.append(bit)
-    new_outputs = sorted(bit for bit in to_children - from_children - parent_inputs
-                         if not CONSTANT.match(bit) and bit in read)
+    own_driven = {bit for bit in to_children - from_children - parent_inputs - parent_outputs
+                  if not CONSTANT.match(bit)}
+    undriven = sorted(own_driven - read)
+    if undriven:
+        raise NetlistError(f"{unit}: {len(undriven)} input bits of kept instances have no source in the unit's "
+                           f"own logic, such as {undriven[0].strip()}")
+    new_outputs = sorted(own_driven)
     for bit, name in renamed.items():
         text = text.replace(f"({bit})", f"({name})")
     added = set(new_inputs) | set(new_outputs)
