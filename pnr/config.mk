@@ -40,7 +40,8 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # repair hold with a margin, since routed wires move it by a few picoseconds
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))repair_hold.tcl)
 
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)

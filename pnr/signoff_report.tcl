@@ -36,3 +36,9 @@ set channel [open $report_file a]
 puts $channel "routed nets [expr {$signal_nets - $unrouted}] of $signal_nets"
 puts $channel "unrouted nets $unrouted"
 close $channel
+
+# worst hold paths of each corner, for the known issues
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -corner $corner -group_path_count 5 -fields {slew capacitance fanout} \
+    > $::env(REPORTS_DIR)/6_hold_$corner.rpt
+}
