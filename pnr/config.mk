@@ -34,6 +34,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# the command buffer's eight register files have their pins at the macro edge between M4 supply rails,
+# and the router reached them cleanly only with room around the macros and an M5 track along each pin edge
+ifeq ($(DESIGN_NICKNAME),cmd_fetch)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 6 6
+export POST_MACRO_PLACE_TCL = $(abspath $(dir $(DESIGN_CONFIG))align_macros.tcl)
+endif
+
 # a unit has thousands of ports (a tree alone some 9,700), so its pins take every track of two layers each way
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
@@ -42,6 +50,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # repair hold with a margin, since routed wires move it by a few picoseconds
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(abspath $(dir $(DESIGN_CONFIG))repair_hold.tcl)
+
+# a second call of the router starts from the wires of the first
+export POST_DETAIL_ROUTE_TCL = $(abspath $(dir $(DESIGN_CONFIG))route_again.tcl)
 
 # slack at each corner and unrouted nets, for the pass check
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))signoff_report.tcl)
