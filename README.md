@@ -129,7 +129,7 @@ of ASAP7 at 575 MHz. The lane and the top are laid out as their own logic, with 
 taken out and the pins of those units as ports. Lane 0 stands for both lanes and its tree 0 for all
 four trees, because the copies differ only in the constant lane and tree numbers that they compare
 tokens with and put in error locations. The 18 layouts therefore hold every unit of the block once,
-309,742 of the 806,883 cells after synthesis.
+318,436 of the 818,512 cells after synthesis.
 
 The ports of a unit are timed with input and output delays of 350 ps (maximum) and 100 ps and 0 ps
 (minimum) against a copy of the clock with 100 ps of source latency, which stands for the clock tree
@@ -137,26 +137,39 @@ on the far side. A path from one unit into another is therefore timed in two par
 port budget, and not end to end. The synthesis estimate of the whole top times such paths whole. The
 tools and the runs that set these figures are described in `tools/README.rst`.
 
+Hold is repaired with a margin of 20 ps, and `pnr/repair_hold.tcl` repairs it a second time after clock
+tree synthesis with no cap on the delay buffers that it adds. The lane's own logic needs this. Its die
+is sized for its 27,281 pins (449 um square), so its clock tree reaches the 8,028 registers with a
+latency of about 550 ps at WC, and a path from an input, timed against the 100 ps of the far side's
+tree, needs up to 375 ps of delay. The flow's own repair stops at 14,376 buffers (a fifth of the
+instances), and the lane's layout ends with some 75,000 timing repair buffers beside its 25,965 cells
+after synthesis.
+
+The command fetch unit gets a die at 25 % utilization and 6 um around its eight register files, and
+`pnr/align_macros.tcl` moves each of them so that an M5 track runs along its pin edge, because the
+router could not otherwise reach the pins, which sit between the macro's M4 supply rails. In every
+unit, `pnr/route_again.tcl` routes again while the router's report lists violations.
+
 | Unit | Instance | Cells after synthesis | Macros | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Nets routed | Router DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| overflow | `g_lane[0].u_lane/u_overflow` | 78,214 | 0 | 617.8 | 42.3 | 819.1 | 8.6 | 89581/89581 | 0 |
-| tree | `g_lane[0].u_lane/g_tree[0].u_tree` | 50,518 | 72 | 473.4 | 29.3 | 863.8 | 8.8 | 69141/69141 | 0 |
-| export | `u_export` | 32,602 | 0 | 306.6 | 26.5 | 778.5 | 8.0 | 37424/37424 | 0 |
-| lane | `g_lane[0].u_lane` | 25,971 | 0 | 132.9 | -23.6 | 662.7 | -23.8 | 107249/107249 | 0 |
-| read_back | `u_read_back` | 19,197 | 0 | 430.0 | 24.5 | 862.1 | 12.7 | 27359/27359 | 0 |
-| cmd_cpl | `u_cmd_cpl` | 18,966 | 0 | 237.4 | 47.8 | 739.2 | 13.8 | 21176/21176 | 0 |
-| cmd_parse | `u_cmd_parse` | 16,078 | 0 | 693.3 | 51.6 | 856.3 | 12.8 | 19224/19224 | 0 |
-| err_log | `u_err_log` | 15,817 | 0 | 240.5 | 26.4 | 872.9 | 10.5 | 18132/18132 | 0 |
-| stats | `g_lane[0].u_stats` | 13,910 | 40 | 374.6 | 46.0 | 777.5 | 10.1 | 18750/18750 | 0 |
-| merge | `g_lane[0].u_lane/u_merge` | 8,822 | 0 | 887.4 | 41.7 | 940.7 | 5.2 | 11171/11171 | 0 |
-| scrub | `g_lane[0].u_lane/u_scrub` | 8,311 | 0 | 422.6 | 42.8 | 827.9 | 15.9 | 11880/11880 | 0 |
-| cmd_fetch | `u_cmd_fetch` | 6,029 | 8 | 247.8 | 52.7 | 759.0 | 9.3 | 9154/9154 | 0 |
-| regs | `u_regs` | 4,146 | 0 | 219.0 | 67.0 | 758.5 | 5.1 | 5671/5671 | 0 |
-| tokens | `g_lane[0].u_tokens` | 3,799 | 10 | 654.8 | 44.2 | 1024.7 | 1.0 | 6404/6404 | 0 |
-| admit | `g_lane[0].u_admit` | 3,207 | 0 | 392.1 | 47.9 | 812.2 | 4.1 | 7269/7269 | 0 |
-| masks | `g_lane[0].u_masks` | 2,198 | 8 | 804.9 | 54.4 | 1040.4 | -0.1 | 4455/4455 | 0 |
-| axi_wr_arb | `u_axi_wr_arb` | 1,587 | 0 | 567.4 | 69.7 | 782.2 | 7.7 | 5090/5090 | 0 |
-| top | `(top)` | 370 | 0 | 105.4 | 61.8 | 709.5 | 8.8 | 620/620 | 0 |
+| overflow | `g_lane[0].u_lane/u_overflow` | 79,071 | 0 | 577.6 | 48.8 | 835.2 | 19.2 | 91581/91581 | 0 |
+| tree | `g_lane[0].u_lane/g_tree[0].u_tree` | 50,803 | 72 | 440.1 | 48.6 | 854.2 | 15.8 | 69047/69047 | 0 |
+| export | `u_export` | 37,101 | 0 | 272.8 | 34.3 | 765.2 | 17.5 | 43650/43650 | 0 |
+| lane | `g_lane[0].u_lane` | 25,965 | 0 | 126.1 | 55.5 | 630.8 | 16.5 | 123936/123936 | 0 |
+| cmd_cpl | `u_cmd_cpl` | 19,442 | 0 | 313.7 | 45.4 | 779.3 | 19.6 | 21853/21853 | 0 |
+| read_back | `u_read_back` | 19,372 | 0 | 287.5 | 35.8 | 889.0 | 19.3 | 27617/27617 | 0 |
+| cmd_parse | `u_cmd_parse` | 17,449 | 0 | 618.0 | 47.3 | 836.6 | 15.5 | 20072/20072 | 0 |
+| err_log | `u_err_log` | 15,656 | 0 | 357.7 | 37.9 | 825.8 | 13.6 | 17889/17889 | 0 |
+| stats | `g_lane[0].u_stats` | 14,396 | 40 | 370.1 | 44.9 | 719.0 | 11.9 | 18655/18655 | 0 |
+| merge | `g_lane[0].u_lane/u_merge` | 9,304 | 0 | 893.8 | 43.8 | 941.4 | 13.6 | 12408/12408 | 0 |
+| scrub | `g_lane[0].u_lane/u_scrub` | 8,403 | 0 | 392.5 | 63.2 | 819.7 | 20.0 | 13204/13204 | 0 |
+| cmd_fetch | `u_cmd_fetch` | 6,118 | 8 | 316.8 | 38.7 | 784.5 | 16.0 | 9488/9488 | 0 |
+| regs | `u_regs` | 4,152 | 0 | 226.0 | 67.3 | 763.0 | 13.5 | 5787/5787 | 0 |
+| tokens | `g_lane[0].u_tokens` | 3,833 | 10 | 696.5 | 48.0 | 1011.5 | 11.3 | 7287/7287 | 0 |
+| admit | `g_lane[0].u_admit` | 3,212 | 0 | 394.5 | 65.8 | 819.7 | 14.2 | 7572/7572 | 0 |
+| masks | `g_lane[0].u_masks` | 2,198 | 8 | 820.2 | 60.3 | 1050.8 | 10.1 | 4758/4758 | 0 |
+| axi_wr_arb | `u_axi_wr_arb` | 1,589 | 0 | 590.9 | 73.2 | 793.1 | 16.6 | 5273/5273 | 0 |
+| top | `(top)` | 372 | 0 | 159.0 | 66.8 | 736.5 | 16.8 | 719/719 | 0 |
 
 The lane and the top rows are their own logic alone. Slack is the worst of every path group at the
 corner, from `make pnr` (`pnr/check_layout.py`).
@@ -178,40 +191,29 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | CI run as above, held to two cores | under 90 minutes | not met: not measured on the final tree; the 18,332 s of CPU of the eight-core run need at least 153 minutes on two cores | `taskset -c 0,1 .ci/run` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 29 ps spare by the synthesis layout estimate; 2,921,815 cells, 575,936 registers, 2,222 SRAM and register-file macros; RTL of commits ab4ecee and 15426b4 merged onto ffccc16 | `make synth` |
-| Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
+| Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | 3 ps spare by the synthesis layout estimate, on a path inside a leaf stage of a tree; 818,512 cells, 165,703 registers, 700 SRAM and register-file macros, 184,981 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
 | Routed netlists equal to the RTL, unit by unit | every unit proved | not met: of the first unit layouts, whose synthesis chose power-up values, tree 0 of lane 0, the overflow table, the export unit, admission, both FIFOs and the write arbiter proved in replace mode, and admission, the mask FIFO and the write arbiter also from reset; the token FIFO differs from reset at `head`; the hollow top refused (18 reset copies undriven in its layout); the other units not yet laid out | `make pnr-equiv` |
-| Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
+| Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | met in all 18 unit layouts: every net routed, no router DRC violation, worst setup slack +126.1 ps (the lane's own logic at WC), worst hold slack +10.1 ps (the mask FIFO at BC); RTL of commit 1d04dbd | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
 full-size run reports -804 ps before any buffering repair, on wide nets that layout buffers, and its
 latest estimated path runs inside a leaf stage, from a rule RAM's row select register into a partial
 syndrome register. It took 19 minutes of CPU on four threads and peaked at 10.2 GB. The full syndrome
 check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
-top was synthesized with its units kept apart for the layout, which costs about 54,000 cells against a
-flat run, and its estimate misses the clock by 35 ps inside the error log, whose layout meets it with
-240 ps to spare.
+top was synthesized with its units kept apart for the layout. Its estimate meets the clock with 3 ps to
+spare, on the same kind of path in one of the trees of lane 0, and the layout of tree 0, which stands
+for every tree, meets it with 440 ps to spare at WC.
 
 ## Known issues
 
-- `make pnr` fails on hold in two of its 18 unit layouts: the lane's own logic (-23.6 ps at WC and
-  -23.8 ps at BC) and the mask FIFO (-0.1 ps at BC, at one output). Every net of every unit is routed
-  with no router DRC violation, and setup is met in every unit at both corners. The lane's own logic
-  sits on a die sized for its 27,300 ports, and hold repair stopped at its limit of buffers with some
-  4,900 endpoints to repair. Both misses lie in how the unit boundaries are modelled for layout (the
-  far-side clock tree of the SDC), not in an RTL path. The lane's own logic was laid out twice (the
-  first run stopped at pin placement), and the mask FIFO met hold by 1.5 ps under an earlier SDC with
-  a far-side tree of 200 ps, under which four other units missed hold. The layout ran on the RTL with
-  the per-unit reset copies, before resets were removed from data registers of the merger, the scrubber
-  and the command, export and register units, and before `ECC_UNCORRECTED` was made to count in an
-  event's arrival cycle. The layout of the top's own logic leaves the 18 reset copies that feed the
-  other units without a driver, because the script that cuts the top out of the netlist
-  (`pnr/split_netlist.py`) does not match their escaped names, so that layout does not show the timing
-  of the reset copies to the units.
 - Unit layouts time a path from one unit into another in two parts, each against the port budgets of
   the SDC, and not end to end, and hold across a unit boundary is checked against a far-side clock tree
   of 100 ps at both corners. The synthesis estimate of the whole reduced top times such paths whole.
+  The lane's own logic sits on a die sized for its pins, whose clock tree is far longer than the 100 ps
+  of the far side, so its layout carries some 75,000 timing repair buffers, most of them hold delay
+  behind its inputs, which a layout of the lane with its units inside would not need.
 - Lane 1, trees 1 to 3 of each lane and the second copies of the token and mask FIFOs, admission and
   statistics are not laid out. Each is the same netlist as the copy laid out, or differs from it only
   in the constant lane and tree numbers that it compares tokens with and puts in error locations.
@@ -223,9 +225,9 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   against pulses on clocks and clears is turned off, because no register that drives a clear can meet it
   against the reference, and the checker instead refuses any clock or clear that does not come straight
   from an input or a synchronizer. The first unit layouts were synthesized before that change, so they
-  were proved in replace mode, from any power-up state. The layout of the top leaves the 18 reset copies
-  that feed the kept units without a driver, so its check is refused, and the units that had no routed
-  netlist are unchecked.
+  were proved in replace mode, from any power-up state. The first layout of the top left the 18 reset
+  copies that feed the kept units without a driver, so its check was refused, and the units that had no
+  routed netlist then were unchecked. The present layouts (see Layout) keep the copies driven.
 - `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
   of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
   From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
