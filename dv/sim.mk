@@ -166,9 +166,12 @@ TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
 SIM_DIR := $(abspath $(BUILD))/test/$(SIM)
 
-PYGPI_PYTHON_BIN = $(shell cocotb-config --python-bin)
-GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
-COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
+# cocotb's paths are asked for once per run and reach the sub-makes and the mutant copies through the
+# environment, because every call of cocotb-config starts a Python interpreter
+ifndef PYGPI_PYTHON_BIN
+export PYGPI_PYTHON_BIN := $(shell cocotb-config --python-bin)
+export GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+endif
 
 # $(1) suite, $(2) its build folder; the parameters are also given to the testbench as ERY_<name>
 define cocotb_env
