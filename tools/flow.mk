@@ -53,7 +53,9 @@ synth: filelist
 	@cat $(SYNTH_DIR)/results.txt
 
 # cocotb on Poppy: $(1) suite, $(2) its build folder
-COCOTB_VPI_ICARUS = $(shell cocotb-config --lib-name-path vpi icarus)
+ifndef COCOTB_VPI_ICARUS
+export COCOTB_VPI_ICARUS := $(shell cocotb-config --lib-name-path vpi icarus)
+endif
 
 define sim_poppy
 cd $(2) && env $(call cocotb_env,$(1),$(2)) \
