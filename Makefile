@@ -101,10 +101,15 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 # their slots from the job server
 MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs
 
-mutants:
+# Given together with test, the mutants wait for it and take the baseline of a row that names a whole suite from
+# its results, because that run is the same as the one the row would repeat.
+MUTANT_REUSE := $(if $(filter test,$(MAKECMDGOALS)),$(SIM_DIR))
+
+mutants: $(if $(MUTANT_REUSE),test)
 	@mkdir -p $(BUILD)/mutants
 	+@start=$$(date +%s); $(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
-	  --jobs $(TEST_JOBS) --results $(BUILD)/mutants/results.tsv; status=$$?; \
+	  --jobs $(TEST_JOBS) --seed $(SEED) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) \
+	  --results $(BUILD)/mutants/results.tsv; status=$$?; \
 	$(call took,time: mutants); exit $$status
 
 # murphi models, outside CI

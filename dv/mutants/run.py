@@ -127,18 +127,39 @@ def prepare(work):
     shutil.copytree(REPO, work / "tree", ignore=IGNORED)
 
 
+def reused_run(name, args):
+    """(cases, rc, folder) of the whole suite's run by make test in the same make call, or None. A row that
+    names some tests of a suite runs them in another order and start state, so it never reuses one."""
+    suite, tests = split_test(name)
+    if tests or not args.reuse:
+        return None
+    folder = Path(args.reuse) / suite
+    rc_file = folder / "rc"
+    cases = read_results(folder)
+    if not cases or not rc_file.exists():
+        return None
+    return cases, rc_file.read_text().strip(), folder
+
+
 def baseline(name, args):
     suite, tests = split_test(name)
     label = suite + ("-" + hashlib.sha1(name.encode()).hexdigest()[:8] if tests else "")
     work = Path(args.build) / f"baseline-{label}"
-    with args.slots.slot():
-        prepare(work)
-        cases, rc, _ = suite_run(name, work, args)
+    reused = reused_run(name, args)
+    if reused:
+        cases, rc, folder = reused
+        source = f"from {folder}"
+    else:
+        with args.slots.slot():
+            prepare(work)
+            cases, rc, _ = suite_run(name, work, args)
+        source = "run"
     if not cases:
         raise SystemExit(f"baseline of suite {name} left no results; see {work / 'log.txt'}")
     passing = {test for test, failure in cases.items() if failure is None}
     failing = sorted(set(cases) - passing)
-    print(f"baseline  {name}: {len(passing)} tests pass, failing: {', '.join(failing) or 'none'}", flush=True)
+    print(f"baseline  {name} ({source}): {len(passing)} tests pass, failing: {', '.join(failing) or 'none'}",
+          flush=True)
     return {"passing": passing, "failing": failing, "rc": rc}
 
 
@@ -243,6 +264,8 @@ def main(argv=None):
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=float, default=1800.0, help="wall-clock seconds per run, never a kill")
+    parser.add_argument("--reuse", help="test results of make test in the same make call, at the same seed and "
+                                        "simulator, taken as the baseline of a row that names a whole suite")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone from the table")
     args = parser.parse_args(argv)
