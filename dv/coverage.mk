@@ -9,7 +9,9 @@ COVERAGE_DIR := $(abspath $(BUILD))/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 VERILATOR_COVERAGE ?= verilator_coverage
 VERILATOR_BUILD_DIR := $(abspath $(BUILD))/verilator
-# -O1 in place of Verilator's -Os, which takes the C++ compiler far longer on the generated model of the top
+# -O1 in place of Verilator's -Os, which takes the C++ compiler far longer on the generated model of the top.
+# -O0 compiles the reduced top in less than half the CPU time but runs its tests three times slower, and
+# the twelve suites that share it cost more than its build.
 VERILATOR_OPT_FAST ?= -O1
 # every build compiles the same runtime files, so the C++ goes through a compiler cache kept in the build folder
 VERILATOR_OBJCACHE ?= ccache
