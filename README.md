@@ -82,7 +82,7 @@ This is the command that `.ci/run` runs.
 | `test` | every cocotb suite of `dv/sim.mk` on the team's simulator, with the concurrent assertions and the bind files of `dv/formal` on. The tests of `dv/tests/test_top.py` run as four suites side by side (`top_1` to `top_4`), and `make test TESTS=top` runs them in one process |
 | `coverage` | the same suites again on Verilator with line and branch coverage of `rtl/`, all but the two full-size top-level suites (`top_full`, `regs_full`), whose Verilator model takes far longer to compile than every other run together. It merges the data, prints the figures of each RTL file beside the total, writes the unhit lines and branches to `build/coverage/holes.txt`, and fails below 90 % of lines or of branches. It also merges the cover points of the top-level suites and fails on a bin that is neither hit nor excluded with a reason. The exclusions are in `dv/coverage/exclusions.tsv` |
 | `formal` | the SymbiYosys proofs of `dv/formal` at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile` |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile`. A row's run is compared with a baseline run of its tests without the fault. Given in one call with `test`, the target waits for it and takes the baseline of a row that names a whole suite from the results of `make test`, which ran that suite the same way |
 
 `SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. Make runs
 `TEST_JOBS` jobs at once (the core count unless given, or `-j`), and the targets named in one call share
@@ -256,11 +256,23 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   their largest value, which no test reaches in simulation time.
 - CI time: every target of `.ci/run` shares one job server, the Verilator builds compile through ccache,
   a mutant row stops at its first killing test, and `StampWrapTest` starts its token stamps near 65,536
-  instead of issuing 65,600 writes. The run still needs 18,332 s of CPU, of which coverage takes 8,642 s
-  and test 5,577 s, so it misses half an hour on eight cores (67.5 minutes on a machine shared with
-  other jobs) and cannot finish on two cores within CI's two hours. The next steps are to take the
-  mutant baselines from the results of `make test`, and to let `make test` and `make coverage` share one
-  run of each suite where the simulator allows it.
+  instead of issuing 65,600 writes. The last full run needed 18,332 s of CPU, of which coverage took
+  8,642 s and test 5,577 s, so it misses half an hour on eight cores (67.5 minutes on a machine shared
+  with other jobs) and cannot finish on two cores within CI's two hours. Since then cocotb's paths are
+  found once per run instead of four times in each suite run (about 1.5 s of CPU each), and the mutant
+  target takes the baselines of its 13 whole-suite rows from `make test`, which ran those suites for
+  about 290 s. The whole run has not been measured again. Most of the rest cannot be cut by the
+  testbench: the simulators spend 82 to 85 % of a top-level test in the design and 10 to 15 % in
+  Python, and a top-level test costs about as much CPU on the Verilator build as on the default
+  simulator (31 s and 26 s for `LeafDoubleErrorTest`), so `make coverage` repeats the cost of
+  `make test` on top of its builds. The reduced top's Verilator build took 1,404 s of CPU from an empty
+  cache. At `-O0` it compiled in 600 s in place of 1,321 s, but the test ran 3.3 times slower, so the
+  builds stay at `-O1`. The next steps are to make only the signals that the testbench reaches public
+  in the Verilator builds, in place of `--public-flat-rw` (54 % of the Verilator run above is spent in
+  the model's input-combinational region), and to leave out of `make coverage` the top-level suites
+  that add no line, branch or cover bin to the others, measured on the merged data of a full run.
+  Of the two full-size unit suites, `stats_full` hits one branch (`rtl/ery_stats.sv`, line 242) that
+  `stats` misses. Whether a top-level suite hits it was not measured.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
