@@ -108,7 +108,7 @@ MUTANT_REUSE := $(if $(filter test,$(MAKECMDGOALS)),$(SIM_DIR))
 mutants: $(if $(MUTANT_REUSE),test)
 	@mkdir -p $(BUILD)/mutants
 	+@start=$$(date +%s); $(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
-	  --jobs $(TEST_JOBS) --seed $(SEED) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE)) \
+	  --jobs $(TEST_JOBS) --seed $(SEED) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE) --reuse-suites $(subst $(space),$(comma),$(strip $(TESTS)))) \
 	  --results $(BUILD)/mutants/results.tsv; status=$$?; \
 	$(call took,time: mutants); exit $$status
 

@@ -23,6 +23,7 @@ top_RANDOM_INIT := ery_pce_top
 
 empty :=
 space := $(empty) $(empty)
+comma := ,
 test_alternatives = $(subst $(space),|,$(strip $(1)))
 $(foreach part,$(TOP_PARTS),$(foreach item,MODULE TOPLEVEL PARAMS RANDOM_INIT,$(eval $(part)_$(item) := $(top_$(item)))))
 $(foreach part,$(filter-out $(lastword $(TOP_PARTS)),$(TOP_PARTS)),\

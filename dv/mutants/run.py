@@ -131,7 +131,7 @@ def reused_run(name, args):
     """(cases, rc, folder) of the whole suite's run by make test in the same make call, or None. A row that
     names some tests of a suite runs them in another order and start state, so it never reuses one."""
     suite, tests = split_test(name)
-    if tests or not args.reuse:
+    if tests or not args.reuse or suite not in (args.reuse_suites or "").split(","):
         return None
     folder = Path(args.reuse) / suite
     rc_file = folder / "rc"
@@ -266,6 +266,7 @@ def main(argv=None):
     parser.add_argument("--timeout", type=float, default=1800.0, help="wall-clock seconds per run, never a kill")
     parser.add_argument("--reuse", help="test results of make test in the same make call, at the same seed and "
                                         "simulator, taken as the baseline of a row that names a whole suite")
+    parser.add_argument("--reuse-suites", help="comma-separated suites that make test ran in that call")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone from the table")
     args = parser.parse_args(argv)
