@@ -171,6 +171,8 @@ SIM_DIR := $(abspath $(BUILD))/test/$(SIM)
 # environment, because every call of cocotb-config starts a Python interpreter
 ifndef PYGPI_PYTHON_BIN
 export PYGPI_PYTHON_BIN := $(shell cocotb-config --python-bin)
+endif
+ifndef GPI_USERS
 export GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
 endif
 
