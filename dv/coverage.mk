@@ -1,7 +1,9 @@
 # line and branch coverage of rtl/ on Verilator, and the merged cover points of the top-level suites
 # the full-size top is left out: its Verilator model takes far longer to compile than every other run
 # together, and the reduced top runs the same RTL at smaller parameters
-COVERAGE_SKIPPED := top_full regs_full
+# overflow_full is left out too: its model took 877 s of CPU to build and 62 s to run, and it has no line
+# or branch point that the overflow suite lacks or leaves unhit, so the figures are the same without it
+COVERAGE_SKIPPED := top_full regs_full overflow_full
 COVERAGE_SUITES ?= $(filter-out $(COVERAGE_SKIPPED),$(SUITES))
 COVERAGE_LINE_MIN ?= 90
 COVERAGE_BRANCH_MIN ?= 90

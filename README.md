@@ -80,7 +80,7 @@ This is the command that `.ci/run` runs.
 | `lint` | Verilator `-Wall` and slang on the top at the full and reduced sizes |
 | `elab` | the synthesis front end on the whole design, which refuses latches, loops and undriven or multiply driven nets |
 | `test` | every cocotb suite of `dv/sim.mk` on the team's simulator, with the concurrent assertions and the bind files of `dv/formal` on. The tests of `dv/tests/test_top.py` run as four suites side by side (`top_1` to `top_4`), and `make test TESTS=top` runs them in one process |
-| `coverage` | the same suites again on Verilator with line and branch coverage of `rtl/`, all but the two full-size top-level suites (`top_full`, `regs_full`), whose Verilator model takes far longer to compile than every other run together. It merges the data, prints the figures of each RTL file beside the total, writes the unhit lines and branches to `build/coverage/holes.txt`, and fails below 90 % of lines or of branches. It also merges the cover points of the top-level suites and fails on a bin that is neither hit nor excluded with a reason. The exclusions are in `dv/coverage/exclusions.tsv` |
+| `coverage` | the same suites again on Verilator with line and branch coverage of `rtl/`, all but the two full-size top-level suites (`top_full`, `regs_full`), whose Verilator model takes far longer to compile than every other run together, and `overflow_full`, which adds no line or branch to the `overflow` suite. It merges the data, prints the figures of each RTL file beside the total, writes the unhit lines and branches to `build/coverage/holes.txt`, and fails below 90 % of lines or of branches. It also merges the cover points of the top-level suites and fails on a bin that is neither hit nor excluded with a reason. The exclusions are in `dv/coverage/exclusions.tsv` |
 | `formal` | the SymbiYosys proofs of `dv/formal` at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` |
 | `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile`. A row's run is compared with a baseline run of its tests without the fault. Given in one call with `test`, the target waits for it and takes the baseline of a row that names a whole suite from the results of `make test`, which ran that suite the same way |
 
@@ -248,7 +248,9 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   these.
 - `make coverage` leaves out `top_full` and `regs_full`, whose Verilator model of the full-size top had
   not finished compiling after an hour on a shared machine. The reduced top runs the same RTL at smaller
-  parameters.
+  parameters. It also leaves out `overflow_full`, whose model took 877 s of CPU to build and 62 s to
+  run. Every line and branch point of that run is also in the `overflow` suite's run, and each that it
+  hit was hit there, so the figures do not change.
 - Of the 25 unhit lines and branches, most are `case` and `if` arms that return from a function
   (`ery_pkg::key_dim`, the event decode of `ery_regs`, the check positions of `ery_lane` and the syndrome
   class of `ery_read_back`). Verilator 5.052 never counts such an arm even when it runs, as a small
@@ -272,7 +274,7 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   the model's input-combinational region), and to leave out of `make coverage` the top-level suites
   that add no line, branch or cover bin to the others, measured on the merged data of a full run.
   Of the two full-size unit suites, `stats_full` hits one branch (`rtl/ery_stats.sv`, line 242) that
-  `stats` misses. Whether a top-level suite hits it was not measured.
+  `stats` misses, so it stays. Whether a top-level suite hits it was not measured.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
