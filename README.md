@@ -263,7 +263,8 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   with other jobs) and cannot finish on two cores within CI's two hours. Since then cocotb's paths are
   found once per run instead of four times in each suite run (about 1.5 s of CPU each), and the mutant
   target takes the baselines of the 13 suites that its rows name whole from `make test`, whose tests
-  took about 290 s there. The whole run has not been measured again. Most of the rest cannot be cut by the
+  took about 290 s there. `make coverage` no longer runs `overflow_full` (939 s of CPU for its build
+  and run). The whole run has not been measured again. Most of the rest cannot be cut by the
   testbench: the simulators spend 82 to 85 % of a top-level test in the design and 10 to 15 % in
   Python, and a top-level test costs about as much CPU on the Verilator build as on the default
   simulator (31 s and 26 s for `LeafDoubleErrorTest`), so `make coverage` repeats the cost of
