@@ -23,6 +23,7 @@ top_RANDOM_INIT := ery_pce_top
 
 empty :=
 space := $(empty) $(empty)
+comma := ,
 test_alternatives = $(subst $(space),|,$(strip $(1)))
 $(foreach part,$(TOP_PARTS),$(foreach item,MODULE TOPLEVEL PARAMS RANDOM_INIT,$(eval $(part)_$(item) := $(top_$(item)))))
 $(foreach part,$(filter-out $(lastword $(TOP_PARTS)),$(TOP_PARTS)),\
@@ -166,9 +167,14 @@ TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
 SIM_DIR := $(abspath $(BUILD))/test/$(SIM)
 
-PYGPI_PYTHON_BIN = $(shell cocotb-config --python-bin)
-GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
-COCOTB_MAKEFILES = $(shell cocotb-config --makefiles)
+# cocotb's paths are asked for once per run and reach the sub-makes and the mutant copies through the
+# environment, because every call of cocotb-config starts a Python interpreter
+ifndef PYGPI_PYTHON_BIN
+export PYGPI_PYTHON_BIN := $(shell cocotb-config --python-bin)
+endif
+ifndef GPI_USERS
+export GPI_USERS := $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+endif
 
 # $(1) suite, $(2) its build folder; the parameters are also given to the testbench as ERY_<name>
 define cocotb_env
