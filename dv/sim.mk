@@ -79,6 +79,12 @@ write_errors_TOPLEVEL := ery_pce_top
 write_errors_PARAMS := SIZE=1
 write_errors_RANDOM_INIT := ery_pce_top
 
+SUITES += soak
+soak_MODULE := dv.tests.test_soak
+soak_TOPLEVEL := ery_pce_top
+soak_PARAMS := SIZE=1
+soak_RANDOM_INIT := ery_pce_top
+
 cmd_parse_MODULE := dv.unit.test_cmd_parse
 cmd_parse_TOPLEVEL := ery_cmd_parse_tb
 cmd_parse_PARAMS := SIZE=1
