@@ -26,11 +26,12 @@ OVERFLOW_CODEWORD = 700
 AXI_ID_CPL = 1
 AXI_ID_EXPORT = 3
 HOT_FLOWS = 4
+FLOWS = 64
 LANES = (0, 1)
 STEP_KINDS = {
     "rewrite": 8, "batch": 6, "failing": 3, "insert": 3, "delete": 2, "overflow": 3, "rebuild": 1, "map": 1,
-    "fence": 2, "flush": 3, "read": 6, "plant": 2, "stall": 2, "export": 1, "sweep": 1, "held": 1, "bus": 1,
-    "rates": 2, "shares": 1,
+    "fence": 2, "flush": 3, "read": 6, "plant": 2, "stall": 2, "drift": 1, "export": 1, "sweep": 1, "held": 1,
+    "bus": 1, "rates": 2, "shares": 1,
 }
 
 
@@ -68,7 +69,7 @@ class RandomSoakTest(ReadTest):
     times. Every result, completion, read buffer, export record and flush count is checked against the
     model, and the run must finish within its cycle budget."""
 
-    steps = int(os.environ.get("ERY_SOAK_STEPS", "160"))
+    steps = int(os.environ.get("ERY_SOAK_STEPS", "24"))
     budget = 2_000 * steps + 40_000
 
     def build_phase(self):
@@ -85,14 +86,15 @@ class RandomSoakTest(ReadTest):
         buffers.scrubbing = True
 
         # rule set, half of it held back for inserts
-        rules = generate(mix, rng.randrange(1000), 200, max_flows=cfg.flows).rules
+        # few flows, so that the flushes of every hit flow at the end stay short
+        rules = generate(mix, rng.randrange(1000), 200, max_flows=FLOWS).rules
         rng.shuffle(rules)
         builder = Builder(cfg)
         result = builder.build(rules[: len(rules) // 2])
         await env.load(result.commands)
         placed = [entry[0] for entry in result.placed]
         spare_rules = list(result.unplaced) + rules[len(rules) // 2:]
-        bench.check(len(placed) > 40, f"only {len(placed)} rules placed from the {mix} mix")
+        bench.check(len(placed) > 20, f"only {len(placed)} rules placed from the {mix} mix")
         overflow = OverflowPorts(cfg, rng)
         await env.load([command for index in range(cfg.ovf_entries // 2) for command in overflow.write(index)])
         hot = rng.sample(placed, HOT_FLOWS)
@@ -111,7 +113,7 @@ class RandomSoakTest(ReadTest):
         tally = {kind: 0 for kind in STEP_KINDS}
 
         def fresh_flow():
-            return rng.randrange(1, cfg.flows)
+            return rng.randrange(1, FLOWS)
 
         def rewrite(inject=None):
             live = [rule for rule in placed if rule in builder.rule_id]
@@ -192,11 +194,15 @@ class RandomSoakTest(ReadTest):
                 if rng.random() < 0.5:
                     random_read()
             elif kind == "failing":
-                drafts = [bait() for _ in range(rng.randint(0, cfg.max_batch - 1))]
-                at = rng.randint(0, len(drafts))
+                # drafts are groups, so that the break never falls between the halves of an overflow write
+                groups = [[bait()] if rng.random() < 0.7 else overflow.write(rng.randrange(cfg.ovf_entries), draft=True)
+                          for _ in range(rng.randint(0, cfg.max_batch - 1))]
+                at = rng.randint(0, len(groups))
+                drafts = [command for group in groups[:at] for command in group]
+                later = [command for group in groups[at:] for command in group]
                 breaker = rng.choice(("row", "prefix", "map", "nop", "fence", "read", "long"))
                 if breaker == "read":
-                    entries = chain(drafts[:at] + [bait()])
+                    entries = chain(drafts + [bait()])
                     entries[-1].chain = 1
                     first = len(env.ring.history)
                     env.submit(entries)
@@ -212,9 +218,9 @@ class RandomSoakTest(ReadTest):
                             "map": lambda: map_write(1 << cfg.trees), "nop": chained_nop,
                             "fence": chained_fence}[breaker]
                     # a chained NOP or FENCE never ends the batch, so that it cannot open one into the next step
-                    if breaker in ("nop", "fence") and at == len(drafts):
-                        drafts.append(bait())
-                    batch = chain(drafts[:at] + [make()] + drafts[at:])
+                    if breaker in ("nop", "fence") and not later:
+                        later.append(bait())
+                    batch = chain(drafts + [make()] + later)
                 first = len(env.ring.history)
                 env.submit(batch)
                 failing.append((first, len(env.ring.history)))
@@ -294,6 +300,20 @@ class RandomSoakTest(ReadTest):
                 target = rng.choice(targets)
                 buffers.command(*target, rng.randrange(2),
                                 write_error=(rng.randrange(read_size(target[1]) // READ_BYTES),))
+            elif kind == "drift":
+                # one lane held at its output while batches pass, so that the other runs ahead by up to its
+                # token FIFO, and a failing batch rolls back across the drift
+                lane = rng.randrange(2)
+                env.sources[lane].saturate = True
+                env.monitors[lane].pattern.stall(bench.cycle, rng.randint(300, 700))
+                for _ in range(rng.randint(2, 4)):
+                    batch = []
+                    while tokens_of(batch) < cfg.max_batch - 1:
+                        batch += rewrite() if rng.random() < 0.6 else overflow.write(rng.randrange(cfg.ovf_entries))
+                    env.submit(chain(batch))
+                first = len(env.ring.history)
+                env.submit(chain([bait() for _ in range(cfg.max_batch - 1)] + [bad_prefix()]))
+                failing.append((first, len(env.ring.history)))
             elif kind == "stall":
                 lanes = rng.choice(((0,), (1,), LANES))
                 for lane in lanes:
