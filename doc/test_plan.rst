@@ -109,6 +109,10 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_write_errors.py``
+   * - ``soak``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_soak.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -1041,6 +1045,26 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        the completion ring and five records on the first and second passes of the export ring, four of
        the NOPs' completions and two of the records failed
      - model
+   * - ``soak``
+     - ``RandomSoakTest``
+     - every result, completion, read buffer, export record and flush count as in the ``readback``,
+       ``stats_top`` and ``overflow_top`` suites, every batch meant to fail failing whole, LANE_KEYS,
+       LANE_HITS, LANE_MISSES, LANE_ERRORS and LANE_TOKENS of both lanes, and progress within a cycle
+       budget of 2,000 cycles a step, so that a hang fails the test
+     - random steps of every host command: rule-slot rewrites with a read of the slot beside them,
+       inserts that split leaves, deletes, batches of up to 14 tokens mixing rewrites and overflow
+       writes and closed by a write, NOP, FENCE or FLUSH, failing batches of slot and overflow writes
+       broken by a bad row, bad prefix, bad tree map, chained NOP or FENCE, a READ or one token too
+       many, overflow writes, rebuilds into the spare and their swap, single and batched, tree-map
+       writes, fences and flushes with both outputs stalled, one output held for 300 to 700 cycles
+       while batches of 15 tokens and a failing batch of 16 pass, reads of every table, single- and
+       double-bit errors planted in rule slots, nodes and overflow entries and rewritten clean, error
+       responses to completion, export and read data writes, the export ring held until full with
+       flushes and a fence behind it, the completion ring filled behind a held head, the sweep started
+       and stopped, TOKEN_SHARE, MAINT_SHARE and TS_PRESCALE written, key rates and output readiness
+       changed per lane. The rule set is an ACL, firewall or IP-chain mix of at most 64 flows drawn
+       from the seed. ``ERY_SOAK_STEPS`` sets the number of steps, 24 unless given
+     - model at each key's and read's token, statistics model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
      - every validation case in the order of the status table, with injection off and on, and overflow
@@ -1640,9 +1664,15 @@ by the unit test ``marked_entry_never_corrected`` and row 30 by ``ScrubWalkFromR
 cases of a move between trees and of a double-bit error on a key's leaf row are covered by
 ``TreeMoveTest`` and ``LeafDoubleErrorTest``, and a
 leaf split under traffic by ``LeafSplitUnderTrafficTest``, in its batch form by ``LeafSplitTest``, and a
-fence issued while both lanes are stalled by ``FenceStallTest``. The rules that decide each outcome are
-stated in the interface specification, mostly under Ordering and Completions. Both tests below can be
-written for this build.
+fence issued while both lanes are stalled by ``FenceStallTest``. ``LeafSplitUnderTrafficTest`` and
+``LeafDoubleErrorTest`` drive keys in lane 0 alone. ``RandomSoakTest`` adds leaf splits and double-bit
+errors in rule slots under keys in both lanes, though not with a key on the split or planted row in
+every cycle. The corner case of both lanes hitting one flow in the cycle its counter is swept has only
+``SweepHitTest``, which shows that the flow's record was taken while both lanes hit it in at least seven
+cycles of eight, and checks the counter invariant, but does not show a hit of either lane in the cycle
+of the sweep's read of the flow. ``SweepSameCycleTest`` below closes that. The rules that decide each
+outcome are stated in the interface specification, mostly under Ordering and Completions. The tests
+below can be written for this build.
 
 .. list-table::
    :header-rows: 1
@@ -1661,6 +1691,12 @@ written for this build.
      - the double-bit error of ``LeafDoubleErrorTest`` placed in the spare tree at the row that keys
        take in a live tree, and then a single-bit error in the live row, with a key on the row in every
        cycle. The spare error is ignored and the single error is corrected, so every key hits.
+   * - ``SweepSameCycleTest``
+     - corner case
+     - both lanes saturated on one flow, the sweep's read of each of the flow's four banks found by a
+       cover point in a cycle in which the other lane's bank of the same parity takes a hit of the flow
+       and a hit of the flow is still in the same bank's pipeline, checked by the counter invariant and
+       by a flush right after the record
 
 Cover points
 ------------
