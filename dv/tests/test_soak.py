@@ -80,7 +80,7 @@ class RandomSoakTest(ReadTest):
         cfg = env.cfg
         rng = random.Random(env.seed * 13 + 5)
         mix = rng.choice(MIXES)
-        sweep = rng.choice((64, 400, 2000))
+        sweep = rng.choice((0, 64, 400, 2000))
         buffers = await self.begin(env, scrub=rng.choice((16, 64, 256)), sweep=sweep, maint=rng.choice((2, 4)),
                                    token_share=rng.choice((2, 4, 8)), inject=True)
         buffers.scrubbing = True
@@ -335,8 +335,17 @@ class RandomSoakTest(ReadTest):
                 # one of them may be the flow whose record the sweep holds for the full ring
                 flows = {rng.choice(hot).flow for _ in range(2)} | {rng.choice(placed).flow for _ in range(2)}
                 env.submit([flush(flow) for flow in sorted(flows)] + [fence()])
+            elif kind == "sweep" and state["sweep"]:
+                # counters of flows flushed once the sweep has stopped have exact expectations
+                await set_sweep(0)
+                flows = sorted({rule.flow for rule in rng.sample(hot, 2)})
+                env.submit([flush(flow) for flow in flows])
+                state["clean"].update(flows)
+                for flow in flows:
+                    for lane in LANES:
+                        buffers.command(0, READ_LEVEL_COUNTER, flow, 0, lane)
             elif kind == "sweep":
-                await set_sweep(0 if state["sweep"] else rng.choice((64, 400, 2000)))
+                await set_sweep(rng.choice((64, 400, 2000)))
             elif kind == "held":
                 # enough commands behind a held completion head to fill the completion ring
                 env.ring.hold_cpl_head = True
