@@ -1057,12 +1057,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        broken by a bad row, bad prefix, bad tree map, chained NOP or FENCE, a READ or one token too
        many, overflow writes, rebuilds into the spare and their swap, single and batched, tree-map
        writes, fences and flushes with both outputs stalled, one output held for 300 to 700 cycles
-       while batches of 15 tokens and a failing batch of 16 pass, reads of every table, single- and
-       double-bit errors planted in rule slots, nodes and overflow entries and rewritten clean, error
-       responses to completion, export and read data writes, the export ring held until full with
-       flushes and a fence behind it, the completion ring filled behind a held head, the sweep started
-       and stopped, TOKEN_SHARE, MAINT_SHARE and TS_PRESCALE written, key rates and output readiness
-       changed per lane. The rule set is an ACL, firewall or IP-chain mix of at most 64 flows drawn
+       while batches of 15 tokens and a failing batch of 16 pass, reads of every table (of a flow's
+       counters only behind a flush made while the sweep is stopped, where the count is exact),
+       single- and double-bit errors planted in rule slots, nodes and overflow entries and rewritten
+       clean, error responses to completion, export and read data writes, the export ring held until
+       full with flushes and a fence behind it, the completion ring filled behind a held head, the
+       sweep started and stopped, TOKEN_SHARE, MAINT_SHARE and TS_PRESCALE written, key rates and
+       output readiness changed per lane. The rule set is an ACL, firewall or IP-chain mix of at most 64 flows drawn
        from the seed. ``ERY_SOAK_STEPS`` sets the number of steps, 24 unless given
      - model at each key's and read's token, statistics model
    * - ``cmd_parse``
