@@ -11,11 +11,12 @@ from dv.gen.split import key_in_megaflow
 from dv.model import CmdStatus, Key, Lengths, Opcode, Rule, fence, flush, map_write, node_write, nop, slot_write
 from dv.model import regs as regmap
 from dv.model import stats as statsmap
+from dv.model.elog import LEVEL_OVERFLOW
 from dv.model.readback import READ_BYTES, read_size
 from dv.model.validate import READ_LEVEL_COUNTER, READ_LEVEL_LEAF
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import RuleKeys
-from dv.tests.test_overflow import OverflowEnv, OverflowPorts
+from dv.tests.test_overflow import OverflowEnv, OverflowPorts, OverflowScoreboard, row_key
 from dv.tests.test_read import ReadTest, every_kind
 from dv.tests.test_update import bad_prefix, bad_row, chained_fence, chained_nop
 
@@ -62,6 +63,50 @@ class SoakKeys:
         return self.tree_keys(rng)
 
 
+# A key that reads a tree row with a single-bit error while an overflow entry fails its check gets
+# cause 1, or cause 3 once its lane has corrected the tree row and not yet the entry. The protection
+# judge takes only the answer with every row as stored or with every row corrected, because no other
+# test plants errors in both tables at once, so this state is judged here and the tree rows are then
+# held as corrected in the lane.
+class SoakScoreboard(OverflowScoreboard):
+    def check_answers(self):
+        if not self.unchecked:
+            return
+        pending, self.unchecked = self.unchecked, []
+        judged = self.ext.host.judge([record.key for record, _ in pending], [res.stamp for _, res in pending],
+                                     self.lane)
+        # keys in order, the others judged by the protection judge in runs between the ones judged here
+        run = []
+        for (record, res), judge in zip(pending, judged):
+            tree_rows = [row for row in judge.rows if row.level != LEVEL_OVERFLOW]
+            entry_rows = [row for row in judge.rows if row.level == LEVEL_OVERFLOW] + list(judge.hidden)
+            if (res.verdict() == (2, 3, 0) and judge.now == (2, 1, 0) and entry_rows and tree_rows
+                    and all(row.correctable for row in tree_rows)):
+                self.unchecked = run
+                super().check_answers()
+                run = []
+                seen = all(row_key(row) in self.corrected for row in tree_rows)
+                self.corrected |= {row_key(row) for row in tree_rows}
+                self.partly_fixed.append((record.accepted, res.stamp, seen))
+                self.ext.elog.lookup(self.overflow_location(res.stamp))
+                continue
+            if (res.verdict() == judge.now == (2, 1, 0) and tree_rows
+                    and all(row_key(row) in self.corrected for row in tree_rows)):
+                self.fail(f"key tag {record.tag:#06x} accepted in cycle {record.accepted} at stamp {res.stamp} "
+                          f"gave cause 1, but its tree rows were already read corrected in this lane")
+            run.append((record, res))
+        self.unchecked = run
+        super().check_answers()
+
+
+class SoakEnv(OverflowEnv):
+    def build_phase(self):
+        super().build_phase()
+        for board in self.scoreboards:
+            board.__class__ = SoakScoreboard
+            board.partly_fixed = []
+
+
 @pyuvm.test()
 class RandomSoakTest(ReadTest):
     """Every kind of host command in random order under keys in both lanes, output stalls of one or both
@@ -73,7 +118,7 @@ class RandomSoakTest(ReadTest):
     budget = 2_000 * steps + 40_000
 
     def build_phase(self):
-        self.env = OverflowEnv("env", self)
+        self.env = SoakEnv("env", self)
 
     async def scenario(self, env):
         bench = env.bench
@@ -422,3 +467,7 @@ class RandomSoakTest(ReadTest):
         corrected, _ = await env.ecc_counts()
         self.logger.info("ECC_CORRECTED %d, results fixed by the scrubber %s, reads checked %s", corrected,
                          [board.fixed_results for board in env.scoreboards], buffers.summary())
+        for board in env.scoreboards:
+            if board.partly_fixed:
+                self.logger.info("lane %d: cause 3 with a corrected tree row for keys (accepted, stamp, row seen "
+                                 "corrected before) %s", board.lane, board.partly_fixed[:12])
