@@ -1048,7 +1048,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
    * - ``soak``
      - ``RandomSoakTest``
      - every result, completion, read buffer, export record and flush count as in the ``readback``,
-       ``stats_top`` and ``overflow_top`` suites, every batch meant to fail failing whole, LANE_KEYS,
+       ``stats_top`` and ``overflow_top`` suites (a key that reads a tree row with a single-bit error
+       while an overflow entry fails may also get cause 3, once its lane has corrected the tree row,
+       and never cause 1 for that row again), every batch meant to fail failing whole, LANE_KEYS,
        LANE_HITS, LANE_MISSES, LANE_ERRORS and LANE_TOKENS of both lanes, and progress within a cycle
        budget of 2,000 cycles a step, so that a hang fails the test
      - random steps of every host command: rule-slot rewrites with a read of the slot beside them,
