@@ -109,6 +109,10 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_write_errors.py``
+   * - ``soak``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_soak.py``
    * - ``cmd_parse``
      - ``ery_cmd_parse_tb``
      - reduced
@@ -1072,6 +1076,29 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        the completion ring and five records on the first and second passes of the export ring, four of
        the NOPs' completions and two of the records failed
      - model
+   * - ``soak``
+     - ``RandomSoakTest``
+     - every result, completion, read buffer, export record and flush count as in the ``readback``,
+       ``stats_top`` and ``overflow_top`` suites (a key that reads a tree row with a single-bit error
+       while an overflow entry fails may also get cause 3, once its lane has corrected the tree row,
+       and never cause 1 for that row again), every batch meant to fail failing whole, LANE_KEYS,
+       LANE_HITS, LANE_MISSES, LANE_ERRORS and LANE_TOKENS of both lanes, and progress within a cycle
+       budget of 2,000 cycles a step, so that a hang fails the test
+     - random steps of every host command: rule-slot rewrites with a read of the slot beside them,
+       inserts that split leaves, deletes, batches of up to 14 tokens mixing rewrites and overflow
+       writes and closed by a write, NOP, FENCE or FLUSH, failing batches of slot and overflow writes
+       broken by a bad row, bad prefix, bad tree map, chained NOP or FENCE, a READ or one token too
+       many, overflow writes, rebuilds into the spare and their swap, single and batched, tree-map
+       writes, fences and flushes with both outputs stalled, one output held for 300 to 700 cycles
+       while batches of 15 tokens and a failing batch of 16 pass, reads of every table (of a flow's
+       counters only behind a flush made while the sweep is stopped, where the count is exact),
+       single- and double-bit errors planted in rule slots, nodes and overflow entries and rewritten
+       clean, error responses to completion, export and read data writes, the export ring held until
+       full with flushes and a fence behind it, the completion ring filled behind a held head, the
+       sweep started and stopped, TOKEN_SHARE, MAINT_SHARE and TS_PRESCALE written, key rates and
+       output readiness changed per lane. The rule set is an ACL, firewall or IP-chain mix of at most 64 flows drawn
+       from the seed. ``ERY_SOAK_STEPS`` sets the number of steps, 24 unless given
+     - model at each key's and read's token, statistics model
    * - ``cmd_parse``
      - ``validation_rules_in_order``
      - every validation case in the order of the status table, with injection off and on, and overflow
@@ -1678,10 +1705,15 @@ by ``BatchTooLongTest``, ``LargestBatchesTest`` and ``FenceStallTest``, row 10 b
 ``OverflowDoubleErrorTest``, row 29 by the unit test ``marked_entry_never_corrected`` and row 30 by
 ``ScrubWalkFromResetTest``. The corner cases of a move between trees and of a double-bit error on a
 key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, a leaf split under traffic by
-``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, both lanes hitting one flow
-while the sweep reads and clears it by ``SweepHitTest``, and a fence issued while both lanes are
-stalled by ``FenceStallTest``. The rules that decide each outcome are
-stated in the interface specification, mostly under Ordering and Completions.
+``LeafSplitUnderTrafficTest`` and in its batch form by ``LeafSplitTest``, and a fence issued while both
+lanes are stalled by ``FenceStallTest``. ``LeafSplitUnderTrafficTest`` and ``LeafDoubleErrorTest`` drive
+keys in lane 0 alone. ``RandomSoakTest`` adds leaf splits and double-bit errors in rule slots under keys
+in both lanes, though not with a key on the split or planted row in every cycle. The corner case of both
+lanes hitting one flow in the cycle its counter is swept has only ``SweepHitTest``, which shows that the
+flow's record was taken while both lanes hit it in at least seven cycles of eight, and checks the counter
+invariant, but does not show a hit of either lane in the cycle of the sweep's read of the flow. The
+planned test below closes that. The rules that decide each outcome are stated in the interface
+specification, mostly under Ordering and Completions.
 
 A second FENCE or FLUSH that reaches the parser while the first is held by stalled outputs is covered
 by ``FencePairTest``. The same rule is also checked in the units, where the ``cmd_parse`` unit test
@@ -1694,6 +1726,20 @@ measures the flush rate of row 20 against the rate that the interface specificat
 of deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size). Because the figure is
 approximate, the test accepts up to 10 % above it. The test fails, so it is marked as an expected
 failure and listed among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test
+     - Source
+     - Stimulus and check
+   * - ``SweepSameCycleTest``
+     - corner case
+     - both lanes saturated on one flow, the sweep's read of each of the flow's four banks found by a
+       cover point in a cycle in which the other lane's bank of the same parity takes a hit of the flow
+       and a hit of the flow is still in the same bank's pipeline, checked by the counter invariant and
+       by a flush right after the record
 
 Cover points
 ------------
