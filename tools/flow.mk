@@ -133,18 +133,6 @@ gls-reset_FILTER := .
 gls-table1_MODULE := dv.gls.test_table1
 gls-table1_FILTER := \.Table1Test$$
 
-# synthesis alone, as the first step of make pnr does it
-gls-synth: filelist
-	@mkdir -p $(PNR_SYNTH)
-	@echo "gls-synth: gatesyn, $(TOP) SIZE=$(PNR_SIZE) at $$(git rev-parse --short HEAD), log in $(PNR_SYNTH)/synth.log"
-	@start=$$(date +%s); \
-	$(GATESYN) tools/synth.tcl top=$(TOP) "files=$(RTL_FILES)" params=SIZE=$(PNR_SIZE) \
-	  "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
-	  sdc=$(SDC) out=$(PNR_SYNTH) stages=$(PNR_SYNTH)/stages threads=$(THREADS) > $(PNR_SYNTH)/synth.log 2>&1 \
-	  || { tail -40 $(PNR_SYNTH)/synth.log; exit 1; }; \
-	echo "gls-synth: synthesis took $$(( $$(date +%s) - start )) s"
-	@grep -E '^Note: \[FLOW-040\]' $(PNR_SYNTH)/synth.log
-
 # one run at a time, because each takes 7 to 9 GB
 gls:
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make pnr first"; exit 1; }
@@ -154,16 +142,16 @@ gls:
 $(GLS_RUNS): gls-%:
 	@mkdir -p $(GLS_DIR)/$@
 	@rm -f $(GLS_DIR)/$@/results.xml $(GLS_DIR)/$@/rc
-	@echo "gls: $* on Poppy, log in $(GLS_DIR)/$@/sim.log"
-	@cd $(GLS_DIR)/$@ && env COCOTB_TEST_MODULES=$($@_MODULE) "COCOTB_TEST_FILTER=$($@_FILTER)" \
+	@echo "gls: $* on Poppy$(if $($@_RANDOM_INIT), from a random register state), log in $(GLS_DIR)/$@/sim.log"
+	@start=$$(date +%s); cd $(GLS_DIR)/$@ && env COCOTB_TEST_MODULES=$($@_MODULE) "COCOTB_TEST_FILTER=$($@_FILTER)" \
 	  COCOTB_TOPLEVEL=$(TOP) TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(GLS_DIR)/$@/results.xml \
 	  COCOTB_RANDOM_SEED=$(SEED) ERY_SIZE=$(PNR_SIZE) PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) "GPI_USERS=$(GPI_USERS)" \
 	  PYTHONPATH=$(CURDIR) $(POPPY) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI_ICARUS) --seed $(SEED) -nospecify \
 	  $(if $($@_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(TOP)) \
 	  $(GLS_CELLS) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) $(GLS_NETLIST) --top $(TOP) > sim.log 2>&1; \
-	  echo $$? > rc
+	  echo $$? > rc; $(call took,gls: $* took)
 
-.PHONY: gls gls-synth $(GLS_RUNS)
+.PHONY: gls $(GLS_RUNS)
 
 # the routed netlists of make pnr against the RTL with eqcheck, one unit at a time (PNR_UNITS of
 # pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out
