@@ -177,7 +177,7 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 67.5 minutes (4,040 s in make), passed, on the commit that added the compiler cache, with other jobs on the machine for its first 22 minutes and a second `make test` beside its last 25; 18,332 s of CPU (lint 257, elab 21, formal 476, test 5,577, coverage 8,642, mutants 3,359) | `.ci/run` |
 | CI run as above, held to two cores | under 90 minutes | not met: not measured on the final tree; the 18,332 s of CPU of the eight-core run need at least 153 minutes on two cores | `taskset -c 0,1 .ci/run` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 29 ps spare by the synthesis layout estimate; 2,921,815 cells, 575,936 registers, 2,222 SRAM and register-file macros; RTL of commits ab4ecee and 15426b4 merged onto ffccc16 | `make synth` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 26 ps spare by the synthesis layout estimate; 2,893,190 cells, 594,039 registers, 2,222 SRAM and register-file macros, 6,265,335 um2; RTL of commit 1d24a51 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
@@ -185,9 +185,10 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
-full-size run reports -804 ps before any buffering repair, on wide nets that layout buffers, and its
-latest estimated path runs inside a leaf stage, from a rule RAM's row select register into a partial
-syndrome register. It took 19 minutes of CPU on four threads and peaked at 10.2 GB. The full syndrome
+full-size run reports -824 ps before any buffering repair, on wide nets that layout buffers, and its
+latest estimated path runs inside a leaf stage (tree 1 of lane 1), from a rule RAM's row select register
+into a partial syndrome register. It ran for 27 minutes on three threads of a shared machine (1,247 s
+of CPU) and peaked at 9.8 GB. The full syndrome
 check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
 top was synthesized with its units kept apart for the layout, which costs about 54,000 cells against a
 flat run, and its estimate misses the clock by 35 ps inside the error log, whose layout meets it with
