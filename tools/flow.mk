@@ -133,7 +133,7 @@ gls-reset_FILTER := .
 gls-table1_MODULE := dv.gls.test_table1
 gls-table1_FILTER := \.Table1Test$$
 
-# one run at a time, because each takes 7 to 9 GB
+# one run at a time, because each takes up to 10 GB
 gls:
 	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) is missing, run make pnr first"; exit 1; }
 	@$(MAKE) --no-print-directory -j 1 $(GLS_RUNS)
