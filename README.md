@@ -179,8 +179,8 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 26 ps spare by the synthesis layout estimate; 2,893,190 cells, 594,039 registers, 2,222 SRAM and register-file macros, 6,265,335 um2; RTL of commit 1d24a51 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
-| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
-| `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
+| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles; netlist of the RTL of commit 1d24a51 with its units kept apart (818,512 cells), 90 minutes of simulation, 9.7 GB | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | passes from unknown register values: 512 results in lane 0 (320 hits, 192 misses) in 1,689 cycles, as on the RTL at the same seed; netlist of the RTL of commit 1d24a51 with its units kept apart (818,512 cells), 55 minutes of simulation, 9.8 GB | `make gls` (`gls-table1`) |
 | Routed netlists equal to the RTL, unit by unit | every unit proved | not met: of the first unit layouts, whose synthesis chose power-up values, tree 0 of lane 0, the overflow table, the export unit, admission, both FIFOs and the write arbiter proved in replace mode, and admission, the mask FIFO and the write arbiter also from reset; the token FIFO differs from reset at `head`; the hollow top refused (18 reset copies undriven in its layout); the other units not yet laid out | `make pnr-equiv` |
 | Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
 
@@ -188,7 +188,7 @@ The synthesis figures come from the tool's estimate of wires, clock tree and por
 full-size run reports -824 ps before any buffering repair, on wide nets that layout buffers, and its
 latest estimated path runs inside a leaf stage (tree 1 of lane 1), from a rule RAM's row select register
 into a partial syndrome register. It ran for 27 minutes on three threads of a shared machine (1,247 s
-of CPU) and peaked at 9.8 GB. The full syndrome
+of CPU) and peaked at 9.6 GB. The full syndrome
 check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
 top was synthesized with its units kept apart for the layout, which costs about 54,000 cells against a
 flat run, and its estimate misses the clock by 35 ps inside the error log, whose layout meets it with
@@ -227,15 +227,6 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   were proved in replace mode, from any power-up state. The layout of the top leaves the 18 reset copies
   that feed the kept units without a driver, so its check is refused, and the units that had no routed
   netlist are unchecked.
-- `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
-  of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
-  From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
-  33 minutes. A run from a random register state (`gls-table1_RANDOM_INIT=1`, 4.3 GB rising to 7.1 GB)
-  was ended by a termination signal from outside the run after 39 minutes. The test takes 1,673 cycles
-  on the RTL.
-- The reset check from unknown values (`gls-reset`) last passed on a netlist of the RTL with a reset copy
-  per unit and the data registers left without reset as they stood before the merger's and scrubber's
-  registers lost theirs too. It has not been rerun since.
 - Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
@@ -272,7 +263,8 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
   M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
-  propagation is not checked in them. The reset check on the synthesized netlist starts from X.
+  propagation is not checked in them. On the synthesized netlist, `Table1Test` and the reset check start
+  from X.
 - `ErrorResultsTest` plants a double error, not a single one, in the rule slot that it checks. A lookup
   of a row with a single error hands the row to the scrubber, which may correct it while the keys run,
   and the test's scoreboard cannot tell from which key on the row is good again. Single errors on the
