@@ -191,17 +191,18 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 67.5 minutes (4,040 s in make), passed, on the commit that added the compiler cache, with other jobs on the machine for its first 22 minutes and a second `make test` beside its last 25; 18,332 s of CPU (lint 257, elab 21, formal 476, test 5,577, coverage 8,642, mutants 3,359) | `.ci/run` |
 | CI run as above, held to two cores | under 90 minutes | not met: not measured on the final tree; the 18,332 s of CPU of the eight-core run need at least 153 minutes on two cores | `taskset -c 0,1 .ci/run` |
 | Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 29 ps spare by the synthesis layout estimate; 2,921,815 cells, 575,936 registers, 2,222 SRAM and register-file macros; RTL of commits ab4ecee and 15426b4 merged onto ffccc16 | `make synth` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 26 ps spare by the synthesis layout estimate; 2,893,190 cells, 594,039 registers, 2,222 SRAM and register-file macros, 6,265,335 um2; RTL of commit 1d24a51 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | 3 ps spare by the synthesis layout estimate, on a path inside a leaf stage of a tree; 818,512 cells, 165,703 registers, 700 SRAM and register-file macros, 184,981 um2 | `make pnr` (synthesis step) |
-| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
-| `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
+| Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles; netlist of the RTL of commit 1d24a51 with its units kept apart (818,512 cells), 90 minutes of simulation, 9.7 GB | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | passes from unknown register values: 512 results in lane 0 (320 hits, 192 misses) in 1,689 cycles, as on the RTL at the same seed; netlist of the RTL of commit 1d24a51 with its units kept apart (818,512 cells), 55 minutes of simulation, 9.8 GB | `make gls` (`gls-table1`) |
 | Routed netlists equal to the RTL, unit by unit | every unit proved | not met: of the first unit layouts, whose synthesis chose power-up values, tree 0 of lane 0, the overflow table, the export unit, admission, both FIFOs and the write arbiter proved in replace mode, and admission, the mask FIFO and the write arbiter also from reset; the token FIFO differs from reset at `head`; the hollow top refused (18 reset copies undriven in its layout); the other units not yet laid out | `make pnr-equiv` |
 | Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | met in all 18 unit layouts: every net routed, no router DRC violation, worst setup slack +126.1 ps (the lane's own logic at WC), worst hold slack +10.1 ps (the mask FIFO at BC); RTL of commit 1d04dbd | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
-full-size run reports -804 ps before any buffering repair, on wide nets that layout buffers, and its
-latest estimated path runs inside a leaf stage, from a rule RAM's row select register into a partial
-syndrome register. It took 19 minutes of CPU on four threads and peaked at 10.2 GB. The full syndrome
+full-size run reports -824 ps before any buffering repair, on wide nets that layout buffers, and its
+latest estimated path runs inside a leaf stage (tree 1 of lane 1), from a rule RAM's row select register
+into a partial syndrome register. It ran for 27 minutes on three threads of a shared machine (1,247 s
+of CPU) and peaked at 9.6 GB. The full syndrome
 check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
 top was synthesized with its units kept apart for the layout. Its estimate meets the clock with 3 ps to
 spare, on the same kind of path in one of the trees of lane 0, and the layout of tree 0, which stands
@@ -229,23 +230,11 @@ for every tree, meets it with 440 ps to spare at WC.
   were proved in replace mode, from any power-up state. The first layout of the top left the 18 reset
   copies that feed the kept units without a driver, so its check was refused, and the units that had no
   routed netlist then were unchecked. The present layouts (see Layout) keep the copies driven.
-- `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
-  of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
-  From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
-  33 minutes. A run from a random register state (`gls-table1_RANDOM_INIT=1`, 4.3 GB rising to 7.1 GB)
-  was ended by a termination signal from outside the run after 39 minutes. The test takes 1,673 cycles
-  on the RTL.
-- The reset check from unknown values (`gls-reset`) last passed on a netlist of the RTL with a reset copy
-  per unit and the data registers left without reset as they stood before the merger's and scrubber's
-  registers lost theirs too. It has not been rerun since.
 - Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
   starts with a full credit can fall below seven in eight. With keys, updates and maintenance saturated,
   `MaintenanceProgressTest` measured 0.871 to 0.874 keys per cycle in its windows, against 0.875.
-- Synthesis of the reduced top with its units kept apart misses 575 MHz by 35 ps by its own estimate,
-  on the error log's dropped count (`upd_stored_q` to `dropped_q`). The error log's own layout meets the
-  clock with 240.5 ps of setup slack at WC.
 - The formal target proves that a key's reads of the tree tables, its overflow compare and the live
   mask of its result see all of a batch or none of it. The overflow proof leaves out scrub reads, with
   the in-place correction and the bad mark, and the compare's result on its way to the merger, whose
@@ -293,7 +282,8 @@ for every tree, meets it with 440 ps to spare at WC.
   pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
   M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
-  propagation is not checked in them. The reset check on the synthesized netlist starts from X.
+  propagation is not checked in them. On the synthesized netlist, `Table1Test` and the reset check start
+  from X.
 - `ErrorResultsTest` plants a double error, not a single one, in the rule slot that it checks. A lookup
   of a row with a single error hands the row to the scrubber, which may correct it while the keys run,
   and the test's scoreboard cannot tell from which key on the row is good again. Single errors on the
