@@ -73,8 +73,8 @@ PNR_JOBS ?= 2
 PNR_THREADS ?= 2
 PNR_CONFIG := pnr/config.mk
 PNR_DIR := $(abspath $(BUILD))/pnr
-PNR_SYNTH := $(PNR_DIR)/synth
-PNR_UNIT_DIR := $(PNR_DIR)/units
+PNR_SYNTH ?= $(PNR_DIR)/synth
+PNR_UNIT_DIR ?= $(PNR_DIR)/units
 PNR_RUNS := $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: pnr-synth
@@ -166,11 +166,15 @@ $(GLS_RUNS): gls-%:
 .PHONY: gls gls-synth $(GLS_RUNS)
 
 # the routed netlists of make pnr against the RTL with eqcheck, one unit at a time (PNR_UNITS of
-# pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out
+# pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out.
+# PNR_UNIT_DIR and PNR_SYNTH may name the layouts and synthesis of another build folder, which are only
+# read; the checks always run in this one.
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
 PNR_EQUIV_BUDGET ?= 1800
 PNR_EQUIV_MEMORY ?= 8
+PNR_EQUIV_THREADS ?= 2
 PNR_EQUIV_MODE ?= reset
+PNR_EQUIV_HINTS ?= unit
 PNR_EQUIV_RUNS := $(addprefix pnr-equiv-,$(PNR_UNITS))
 EQUIV_CFG := CFG=ery_pkg::cfg_of($(PNR_SIZE))
 regs_RTL := ery_regs $(EQUIV_CFG)
@@ -199,6 +203,11 @@ top_BOXES := ery_regs ery_cmd_fetch ery_cmd_parse ery_cmd_cpl ery_read_back ery_
   ery_err_log ery_token_fifo ery_ovf_mask_fifo ery_admit ery_stats ery_lane
 lane_REJOIN := --with-children
 
+# The top's clears come from the stages of the reset synchronizer, and no register that drives a clear
+# finds a partner in the flat reference, so the top runs without the control rule. Every other unit
+# takes its clears straight from its reset port and keeps it.
+top_CONTROL_RULE := off
+
 pnr-equiv:
 	@[ -n "$(PNR_UNITS)" ] || { echo "pnr-equiv: no units to check"; exit 1; }
 	@mkdir -p $(PNR_EQUIV_DIR)
@@ -213,6 +222,8 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	@[ -n "$($*_RTL)" ] || { echo "pnr-equiv: $* names no RTL module"; exit 1; }
 	@results=$(PNR_UNIT_DIR)/$*/results/asap7/$*/base; \
 	[ -f $$results/6_final.v ] || { echo "pnr-equiv: $$results/6_final.v is missing, run make pnr first"; exit 1; }; \
+	case "$$(cat $(PNR_UNIT_DIR)/$*/flow.status 2>/dev/null)" in "0 "*) ;; \
+	  *) echo "pnr-equiv: the layout in $(PNR_UNIT_DIR)/$* did not finish (flow.status)"; exit 1;; esac; \
 	netlist=$$results/6_final.v; mkdir -p $(PNR_EQUIV_DIR)/$*; \
 	if [ -n "$($*_HOLLOW)" ]; then \
 	  $(PYTHON) pnr/rejoin_netlist.py $(PNR_SYNTH)/$(TOP).v $(TOP) '$($*_PATH)' $$netlist \
@@ -222,7 +233,8 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	echo "pnr-equiv: $*, eqcheck of $$netlist against $(firstword $($*_RTL)), log in $(PNR_EQUIV_DIR)/$*.log"; \
 	start=$$(date +%s); \
 	tools/pnr_equiv.sh $(foreach param,$(wordlist 2,$(words $($*_RTL)),$($*_RTL)),-G '$(param)') $(addprefix -b ,$($*_BOXES)) \
-	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -m $(PNR_EQUIV_MODE) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) $(firstword $($*_RTL)) $$netlist unit \
+	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -m $(PNR_EQUIV_MODE) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) \
+	  -j $(PNR_EQUIV_THREADS) $(if $(filter off,$($*_CONTROL_RULE)),-c) $(firstword $($*_RTL)) $$netlist $(PNR_EQUIV_HINTS) \
 	  $(PNR_EQUIV_DIR)/$*/run > $(PNR_EQUIV_DIR)/$*.log 2>&1; status=$$?; \
 	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
 	grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*.log; \

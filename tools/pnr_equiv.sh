@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] [-M GB] TOP NETLIST HINTS OUT_DIR
+# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] [-M GB] [-j THREADS] [-c] TOP NETLIST HINTS OUT_DIR
 # proves a synthesized or routed netlist equal to the RTL module TOP of this tree with eqcheck; exits as eqcheck does.
 # -n names the netlist's module where it is not TOP, -b an RTL module that the netlist holds as instances of
 # layouts of their own, and HINTS is the folder of synthesis stages, - for none, or unit to make them by a
-# synthesis of TOP alone.
+# synthesis of TOP alone. -c turns off the control rule for a netlist whose clears come from a synchronizer.
 set -euo pipefail
 
 params=()
@@ -12,7 +12,9 @@ module=
 mode=reset
 budget=1800
 memory=
-while getopts "G:n:b:m:w:M:" option; do
+threads=2
+control_rule=on
+while getopts "G:n:b:m:w:M:j:c" option; do
   case $option in
     G) params+=("$OPTARG") ;;
     n) module=$OPTARG ;;
@@ -20,6 +22,8 @@ while getopts "G:n:b:m:w:M:" option; do
     m) mode=$OPTARG ;;
     w) budget=$OPTARG ;;
     M) memory=$OPTARG ;;
+    j) threads=$OPTARG ;;
+    c) control_rule=off ;;
     *) exit 4 ;;
   esac
 done
@@ -70,7 +74,7 @@ gatesyn ref --top "$top" "${ref_options[@]}" $(for l in $macros; do echo --lib $
 if [ "$3" = unit ]; then
   gatesyn --top "$top" "${ref_options[@]}" $(for l in $cells $macros; do echo --lib $l; done) \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-    --reset rst_n --keep-power-up --sdc "$tree/syn/ery_pce.sdc" --threads 4 --stages in/stages -o hints.v $files \
+    --reset rst_n --keep-power-up --sdc "$tree/syn/ery_pce.sdc" --threads "$threads" --stages in/stages -o hints.v $files \
     > hints.log 2>&1 \
     || { tail -20 hints.log; echo "pnr_equiv: no stages, see $out/hints.log"; exit 4; }
   hints=in/stages
@@ -121,10 +125,11 @@ fi
   else
     echo "mode: replace"
   fi
-  # the control rule finds no partner in the reference for any register that drives a clear, so it is
-  # turned off, and plain controls make the checker refuse a netlist whose clears do not come straight
-  # from an input or from the last stage of a synchronizer, or whose clocks pass more than buffers
-  echo "control_rule: off"
+  # the control rule finds no partner in the flat reference for a register that drives a clear, such as
+  # a synchronizer stage, so -c turns it off. Plain controls stay on either way, and make the checker
+  # refuse a netlist whose clears do not come straight from an input or from the last stage of a
+  # synchronizer, or whose clocks pass more than buffers and clock gates.
+  echo "control_rule: $control_rule"
   echo "controls: plain"
   echo "golden_x: free"
   echo "coarse_cells: true"
@@ -132,6 +137,7 @@ fi
   [ -z "$hints" ] || echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "budget_wall_s: $budget"
+  echo "threads: $threads"
   [ -z "$memory" ] || echo "budget_rss_gb: $memory"
 } > job.yaml
 eqcheck --config job.yaml
