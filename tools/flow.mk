@@ -200,13 +200,14 @@ top_RTL := ery_pce_top SIZE=$(PNR_SIZE)
 # The lane's children pass type parameters, which a box cannot take, so it is proved with their
 # synthesized netlists inside.
 top_BOXES := ery_regs ery_cmd_fetch ery_cmd_parse ery_cmd_cpl ery_read_back ery_export ery_axi_wr_arb \
-  ery_err_log ery_token_fifo ery_ovf_mask_fifo ery_admit ery_stats ery_lane
+  ery_err_log ery_token_fifo ery_ovf_mask_fifo ery_admit ery_stats ery_lane ery_rst_sync
 lane_REJOIN := --with-children
 
-# The top's clears come from the stages of the reset synchronizer, and no register that drives a clear
-# finds a partner in the flat reference, so the top runs without the control rule. Every other unit
-# takes its clears straight from its reset port and keeps it.
-top_CONTROL_RULE := off
+# The control rule finds no partner in the flat reference for a register that drives a clear, so the
+# cells of the top's reset synchronizer are moved into a box of their own. The top compares it at its
+# pins, and it is then proved alone against ery_rst_sync.
+top_SYNC := u_rst_sync
+SYNC_BOX := ery_rst_sync_routed
 
 pnr-equiv:
 	@[ -n "$(PNR_UNITS)" ] || { echo "pnr-equiv: no units to check"; exit 1; }
@@ -230,14 +231,27 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	    $(PNR_EQUIV_DIR)/$*/rejoined.v $($*_REJOIN) || exit 1; \
 	  netlist=$(PNR_EQUIV_DIR)/$*/rejoined.v; \
 	fi; \
+	if [ -n "$($*_SYNC)" ]; then \
+	  $(PYTHON) pnr/box_netlist.py $$netlist $$(cat $(PNR_UNIT_DIR)/$*/module)__own $($*_SYNC) $(SYNC_BOX) \
+	    $(PNR_EQUIV_DIR)/$*/boxed.v $(PNR_EQUIV_DIR)/$*/sync.v --ports clk rst_n_in copy_q rst_n_out || exit 1; \
+	  netlist=$(PNR_EQUIV_DIR)/$*/boxed.v; \
+	fi; \
 	echo "pnr-equiv: $*, eqcheck of $$netlist against $(firstword $($*_RTL)), log in $(PNR_EQUIV_DIR)/$*.log"; \
 	start=$$(date +%s); \
 	tools/pnr_equiv.sh $(foreach param,$(wordlist 2,$(words $($*_RTL)),$($*_RTL)),-G '$(param)') $(addprefix -b ,$($*_BOXES)) \
 	  -n $$(cat $(PNR_UNIT_DIR)/$*/module) -m $(PNR_EQUIV_MODE) -w $(PNR_EQUIV_BUDGET) -M $(PNR_EQUIV_MEMORY) \
-	  -j $(PNR_EQUIV_THREADS) $(if $(filter off,$($*_CONTROL_RULE)),-c) $(firstword $($*_RTL)) $$netlist $(PNR_EQUIV_HINTS) \
+	  -j $(PNR_EQUIV_THREADS) $(if $($*_SYNC),-a) $(firstword $($*_RTL)) $$netlist $(PNR_EQUIV_HINTS) \
 	  $(PNR_EQUIV_DIR)/$*/run > $(PNR_EQUIV_DIR)/$*.log 2>&1; status=$$?; \
-	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
 	grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*.log; \
+	if [ -n "$($*_SYNC)" ] && [ $$status -eq 0 ]; then \
+	  copies=$$(sed -n 's/^ *output \[\([0-9]*\):0\] rst_n_out;/\1/p' $(PNR_EQUIV_DIR)/$*/sync.v); \
+	  echo "pnr-equiv: $*, eqcheck of its reset synchronizer, log in $(PNR_EQUIV_DIR)/$*_sync.log"; \
+	  tools/pnr_equiv.sh -G COPIES=$$((copies + 1)) -n $(SYNC_BOX) -r rst_n_in -m $(PNR_EQUIV_MODE) -w $(PNR_EQUIV_BUDGET) \
+	    -M $(PNR_EQUIV_MEMORY) -j $(PNR_EQUIV_THREADS) ery_rst_sync $(PNR_EQUIV_DIR)/$*/sync.v - $(PNR_EQUIV_DIR)/$*/sync_run \
+	    > $(PNR_EQUIV_DIR)/$*_sync.log 2>&1; status=$$?; \
+	  grep -E 'Verdict' $(PNR_EQUIV_DIR)/$*_sync.log | cut -c1-300 || tail -5 $(PNR_EQUIV_DIR)/$*_sync.log; \
+	fi; \
+	echo "exit $$status after $$(( $$(date +%s) - start )) s" > $(PNR_EQUIV_DIR)/$*.status; \
 	exit $$status
 
 .PHONY: pnr-equiv $(PNR_EQUIV_RUNS)

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] [-M GB] [-j THREADS] [-c] TOP NETLIST HINTS OUT_DIR
+# usage: tools/pnr_equiv.sh [-G NAME=VALUE].. [-n MODULE] [-b MODULE].. [-m reset|replace] [-w SECONDS] [-M GB] [-j THREADS] [-a] [-r RESET] TOP NETLIST HINTS OUT_DIR
 # proves a synthesized or routed netlist equal to the RTL module TOP of this tree with eqcheck; exits as eqcheck does.
 # -n names the netlist's module where it is not TOP, -b an RTL module that the netlist holds as instances of
 # layouts of their own, and HINTS is the folder of synthesis stages, - for none, or unit to make them by a
-# synthesis of TOP alone. -c turns off the control rule for a netlist whose clears come from a synchronizer.
+# synthesis of TOP alone. -a lets clears come from the pins of a box, and -r names the reset input where it
+# is not rst_n.
 set -euo pipefail
 
 params=()
@@ -13,8 +14,9 @@ mode=reset
 budget=1800
 memory=
 threads=2
-control_rule=on
-while getopts "G:n:b:m:w:M:j:c" option; do
+controls=plain
+reset=rst_n
+while getopts "G:n:b:m:w:M:j:ar:" option; do
   case $option in
     G) params+=("$OPTARG") ;;
     n) module=$OPTARG ;;
@@ -23,7 +25,8 @@ while getopts "G:n:b:m:w:M:j:c" option; do
     w) budget=$OPTARG ;;
     M) memory=$OPTARG ;;
     j) threads=$OPTARG ;;
-    c) control_rule=off ;;
+    a) controls=any ;;
+    r) reset=$OPTARG ;;
     *) exit 4 ;;
   esac
 done
@@ -74,7 +77,7 @@ gatesyn ref --top "$top" "${ref_options[@]}" $(for l in $macros; do echo --lib $
 if [ "$3" = unit ]; then
   gatesyn --top "$top" "${ref_options[@]}" $(for l in $cells $macros; do echo --lib $l; done) \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-    --reset rst_n --keep-power-up --sdc "$tree/syn/ery_pce.sdc" --threads "$threads" --stages in/stages -o hints.v $files \
+    --reset "$reset" --keep-power-up --sdc "$tree/syn/ery_pce.sdc" --threads "$threads" --stages in/stages -o hints.v $files \
     > hints.log 2>&1 \
     || { tail -20 hints.log; echo "pnr_equiv: no stages, see $out/hints.log"; exit 4; }
   hints=in/stages
@@ -120,17 +123,16 @@ fi
   # from reset, registers without one must keep their power-up value in synthesis (see tools/README.rst)
   if [ "$mode" = reset ]; then
     echo "mode: reset"
-    echo "reset: {rst_n: 0}"
+    echo "reset: {$reset: 0}"
     echo "reset_cycles: 1"
   else
     echo "mode: replace"
   fi
-  # the control rule finds no partner in the flat reference for a register that drives a clear, such as
-  # a synchronizer stage, so -c turns it off. Plain controls stay on either way, and make the checker
-  # refuse a netlist whose clears do not come straight from an input or from the last stage of a
-  # synchronizer, or whose clocks pass more than buffers and clock gates.
-  echo "control_rule: $control_rule"
-  echo "controls: plain"
+  # plain controls refuse a netlist whose clears do not come straight from an input or from the last stage
+  # of a synchronizer, or whose clocks pass more than buffers and clock gates. A clear from a box pin is
+  # neither, so -a drops them, and the control rule still looks for pulses that the reference lacks.
+  echo "control_rule: on"
+  echo "controls: $controls"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
