@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-w SECONDS] ORIGINAL_TREE MUTANT_TREE OUT_DIR
+# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-w SECONDS] [-j THREADS] [-M GB] ORIGINAL_TREE MUTANT_TREE OUT_DIR
 # without -t the top is ery_leaf_stage_tb at SIZE=1 TREE=1 with its unit wrapper
 # a refused mutant exits 3 and a refused reference 4, as the checker does for its own inputs
 set -euo pipefail
@@ -10,7 +10,9 @@ sources=()
 reset=
 control_rule=on
 budget=600
-while getopts "t:G:s:r:cw:" option; do
+threads=$(nproc)
+memory=
+while getopts "t:G:s:r:cw:j:M:" option; do
   case $option in
     t) top=$OPTARG ;;
     G) params+=("$OPTARG") ;;
@@ -18,6 +20,8 @@ while getopts "t:G:s:r:cw:" option; do
     r) reset=$OPTARG ;;
     c) control_rule=off ;;
     w) budget=$OPTARG ;;
+    j) threads=$OPTARG ;;
+    M) memory=$OPTARG ;;
     *) exit 4 ;;
   esac
 done
@@ -59,7 +63,7 @@ power_up=()
 [ -z "$reset" ] || power_up=(--reset "$reset" --keep-power-up)
 gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; done) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
-  "${power_up[@]}" --threads "$(nproc)" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
+  "${power_up[@]}" --threads "$threads" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
   || { tail -20 synth.log; echo "mutant_equiv: synthesis refused the mutant, see $out/synth.log"; exit 3; }
 
 # job
@@ -87,5 +91,7 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   echo "clock: ['clk']"
   echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
+  echo "threads: $threads"
+  [ -z "$memory" ] || echo "budget_rss_gb: $memory"
 } > job.yaml
 eqcheck --config job.yaml
