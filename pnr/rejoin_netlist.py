@@ -124,14 +124,15 @@ def rejoin(unit, synthesized, routed):
         raise NetlistError(f"module {unit} holds no kept instance")
 
     # A pin that split_netlist.py named from_ carries a kept instance's output to an output bit of the unit.
-    # An output bit that a kept instance drives and the unit's own logic does not read stays a port of the
-    # layout without a driver, so it goes to a wire of its own here.
+    # The layout writes it without the escape where the name is a plain identifier. An output bit that a
+    # kept instance drives and the unit's own logic does not read stays a port of the layout without a
+    # driver, so it goes to a wire of its own here.
     own = unit + "__own"
     connections = []
     spare = []
     for name, direction, bits in ports(routed[unit]):
-        if name.startswith("\\from_"):
-            net = name[len("\\from_"):]
+        if name.lstrip("\\").startswith("from_"):
+            net = name.lstrip("\\")[len("from_"):]
         elif direction == "output" and driven.intersection(bits):
             nets = []
             for bit in bits:
