@@ -181,7 +181,7 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | not met by the estimate: the clock is missed by 35 ps (the error log's dropped count, from `upd_stored_q` to `dropped_q`); 806,883 cells, 159,891 registers, 700 SRAM and register-file macros, 182,640 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | with one synchronized reset: known in each of 4,000 cycles (39 minutes of simulation); with a reset copy per unit, data registers without reset and no power-up value chosen in synthesis (771,304 cells): known in each of 4,000 cycles (82 minutes of simulation) | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | not run to its end: three runs of the netlist stopped early, two of them for lack of memory (see known issues) | `make gls` (`gls-table1`) |
-| Routed netlists equal to the RTL, unit by unit | every unit proved | not met: of the first unit layouts, whose synthesis chose power-up values, tree 0 of lane 0, the overflow table, the export unit, admission, both FIFOs and the write arbiter proved in replace mode, and admission, the mask FIFO and the write arbiter also from reset; the token FIFO differs from reset at `head`; the hollow top refused (18 reset copies undriven in its layout); the other units not yet laid out | `make pnr-equiv` |
+| Routed netlists equal to the RTL, unit by unit | every unit proved | met for the 18 unit layouts of `make pnr`: each proved equal from reset with the guard against pulses on clocks and clears on, the top with its reset synchronizer as a box proved alone; the longest the lane's own logic with its units' synthesized netlists inside (24 minutes, 3.7 GB) | `make pnr-equiv` |
 | Layout, reduced top (SIZE 1) unit by unit, WC and BC corners, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack at either corner | not met: 16 of the 18 unit layouts pass; the lane's own logic misses hold by 23.6 ps at WC and 23.8 ps at BC and the mask FIFO by 0.1 ps at BC; every net routed and no router DRC violation in every unit; setup met in every unit at both corners, worst +105.4 ps at WC in the top's own logic | `make pnr` |
 
 The synthesis figures come from the tool's estimate of wires, clock tree and port buffers. The
@@ -216,16 +216,14 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   statistics are not laid out. Each is the same netlist as the copy laid out, or differs from it only
   in the constant lane and tree numbers that it compares tokens with and puts in error locations.
 - The routed netlists are checked unit by unit (`make pnr-equiv`), because a flat check of the reduced
-  top from reset ran 22 minutes without a verdict and was stopped for memory. The check from reset had
-  found the unchanged design unequal to itself, because synthesis chose power-up values for registers
-  without reset, which show at the ports before the registers first load. Synthesis now leaves them
-  unknown, which the layouts made before that change lack (see `tools/README.rst`). The checker's guard
-  against pulses on clocks and clears is turned off, because no register that drives a clear can meet it
-  against the reference, and the checker instead refuses any clock or clear that does not come straight
-  from an input or a synchronizer. The first unit layouts were synthesized before that change, so they
-  were proved in replace mode, from any power-up state. The layout of the top leaves the 18 reset copies
-  that feed the kept units without a driver, so its check is refused, and the units that had no routed
-  netlist are unchecked.
+  top from reset ran 22 minutes without a verdict and was stopped for memory. Each unit is proved from
+  reset with the checker's guard against pulses on clocks and clears on. That guard finds no partner in
+  the reference for a register that drives a clear, so the top's own logic failed it at its reset
+  synchronizer. The synchronizer's cells are therefore taken out of the top's layout into a box of their
+  own, which the top compares at its pins and which is proved alone (see `tools/README.rst`). The proofs
+  assume a start from reset with `rst_n` low for one clock, and the lane is proved with the synthesized
+  netlists of its units inside, whose routed netlists are proved as units of their own. The top-level
+  mutant proofs (M46, M52) ran before the synchronizer was boxed, with the guard turned off.
 - `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
   of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
   From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
@@ -266,8 +264,8 @@ flat run, and its estimate misses the clock by 35 ps inside the error log, whose
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
   two cycles after reset could see, and the statistics unit takes no operation before its counter
   initialization ends, so the unit test of an operation in the first cycle that takes one
-  (`first_cycle_after_reset`) does not kill it, and its equivalence run from reset ended without a
-  verdict after 20 minutes. The proofs at the top level (M46, M52) ran with the checker's guard against
+  (`first_cycle_after_reset`) does not kill it, and its equivalence runs from reset ended without a
+  verdict after 20 and 40 minutes. The proofs at the top level (M46, M52) ran with the checker's guard against
   pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
   M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
