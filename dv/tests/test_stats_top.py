@@ -1,7 +1,9 @@
 import math
 import random
+from collections import deque
 
 import pyuvm
+from cocotb_coverage.coverage import CoverPoint
 
 from dv.gen.keys import key_in_rule
 from dv.model import Key, Lengths, Opcode, Rule, fence, flush, slot_write
@@ -9,6 +11,8 @@ from dv.model.config import FULL
 from dv.model.regs import IRQ_COMPLETION, IRQ_ENABLE, IRQ_STATUS
 from dv.model.stats import EXP_TAIL, IRQ_EXPORT, SWEEP_PERIOD, TS_PRESCALE, flush_positions
 from dv.tb.axil import RegAccess
+from dv.tb.bench import Agent, Port
+from dv.tb.cover_probes import find_units
 from dv.tb.export_ring import AXI_ID_EXPORT
 from dv.model.elog import ECC_UNCORRECTED, LEVEL_COUNTER, SOURCE_STATS, Location
 from dv.model.secded import Secded
@@ -19,6 +23,9 @@ SWEEP_SHARE = 8
 SWEEP_MAINT = 2
 COUNTER_CODE = Secded(129)
 FLOWS = [1, 2, 3, 6, 7, 9, 12, 14]
+FLOW_W = 16
+LEN_W = 14
+HOLE_OFFSETS = [13, 29, 21]
 SPREAD = [40 + 13 * index for index in range(8)]
 
 
@@ -121,6 +128,158 @@ class SweepHitTest(ExtTest):
         bench.check(both, f"the record of flow {flow} came {arrival - start} cycles after its hits began, "
                           "not while both lanes hit it in every cycle")
         await bench.wait(500)
+        await env.final_drain(slack=64)
+        await env.check_final_stamp()
+
+
+@CoverPoint("ext.sweep.read_in_hit_cycle", xf=lambda lane, bank: f"lane {lane} bank {bank}",
+            bins=[f"lane {lane} bank {bank}" for lane in (0, 1) for bank in (0, 1)])
+def sample_sweep_read(lane, bank):
+    pass
+
+
+# Watches the ports of both lanes' statistics units for the sweep's read-and-clear of `flow`. An operation
+# on stats_op_i belongs to the bank of its slot's phase at admission, which is phase_i one statistics
+# delay (LAT - 3) later. A read counts when the other lane's same bank takes a hit of the flow in its
+# cycle and an earlier hit of the flow in its own bank, two or four cycles before, has not yet been written.
+class SweepReadProbe(Agent):
+    PORTS = ("phase_i", "stats_op_i", "sweep_req_valid", "sweep_req_ready", "sweep_req")
+
+    def __init__(self, env, flow):
+        super().__init__(env.bench)
+        units = find_units(env.dut)["stats"]
+        env.bench.check(sorted(units) == [0, 1], f"statistics units found for lanes {sorted(units)}")
+        self.flow = flow
+        self.flip = (env.latency - 3) & 1
+        self.ports = [{name: Port(getattr(units[lane], name)) for name in self.PORTS} for lane in (0, 1)]
+        self.read_bit = len(units[0].stats_op_i) - 1
+        self.recent = [deque(maxlen=5), deque(maxlen=5)]
+        self.env = env
+        self.reads = []
+        self.found = set()
+        self.active = False
+        self.asked = None
+        self.offset = 0
+
+    def _hit_bank(self, lane):
+        ports = self.ports[lane]
+        bank = ports["phase_i"].get() ^ self.flip
+        op = ports["stats_op_i"].get()
+        valid = op >> (FLOW_W + LEN_W + 1) & 1
+        flush_bit = op >> (FLOW_W + LEN_W) & 1
+        flow = op >> LEN_W & ((1 << FLOW_W) - 1)
+        hit = valid and not flush_bit and not op >> self.read_bit & 1 and flow == self.flow
+        return bank, hit
+
+    def sample(self):
+        if not self.active or self.bench.held_in_reset:
+            return
+        for lane in (0, 1):
+            self.recent[lane].appendleft(self._hit_bank(lane))
+        for lane in (0, 1):
+            ports = self.ports[lane]
+            if not (ports["sweep_req_valid"].get() and ports["sweep_req_ready"].get()):
+                continue
+            request = ports["sweep_req"].get()
+            if request & ((1 << FLOW_W) - 1) != self.flow:
+                continue
+            bank = request >> FLOW_W & 1
+            own = self.recent[lane]
+            other = self.recent[1 - lane][0] == (bank, True)
+            pending = any(len(own) > back and own[back] == (bank, True) for back in (2, 4))
+            self.reads.append((self.cycle, lane, bank, own[0][0], other, pending))
+            if other and pending:
+                self.found.add((lane, bank))
+                sample_sweep_read(lane, bank)
+        self._hole()
+
+    # Both lanes take their gaps for the sweep in the same cycle, so a saturated lane never reads in a cycle
+    # in which the other lane hits. Each lane therefore leaves a two-cycle hole in its keys, timed from the
+    # sweep's request for the flow before, so that it reaches the statistics unit while the request for
+    # the flow waits. The lanes' holes are four cycles apart, so the other lane hits in both.
+    def _hole(self):
+        if self.asked is None:
+            ports = self.ports[0]
+            if not (ports["sweep_req_valid"].get()
+                    and ports["sweep_req"].get() & ((1 << FLOW_W) - 1) == self.flow - 1):
+                return
+            self.asked = self.cycle
+        for lane in (0, 1):
+            start = self.asked + self.offset + 4 * lane
+            source = self.env.sources[lane]
+            if self.cycle == start:
+                source.saturate = False
+                source.rate = 0.0
+            elif self.cycle == start + 2:
+                source.saturate = True
+                source.rate = 1.0
+
+
+@pyuvm.test()
+class SweepSameCycleTest(ExtTest):
+    """Both lanes hit one flow in every cycle while the sweep passes it, each with a two-cycle hole in its
+    keys once per pass. The sweep's reads of the flow's four banks are watched at the statistics units until
+    every bank has been read in a cycle in which the other lane's bank of the same parity takes a hit of the
+    flow and a hit of the flow is still in the bank's own pipeline. A FLUSH follows each record, and the
+    record and the flush add up to the hits in both lanes."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        period = 3500
+        await env.setup(sweep=period, maint=2)
+        tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        marker, flow = 1, 3
+        probe = SweepReadProbe(env, flow)
+        bench.add(probe)
+        env.keys([tree.rule(marker)], rate=0.02, lanes=(0,))
+        await bench.wait_until(lambda: record_count(env, marker) >= 2, 3 * period, "two passes of the sweep")
+        starts = [cycle for cycle, record in env.export.records if record.flow == marker]
+        interval = starts[-1] - starts[-2]
+
+        passes = 0
+        while len(probe.found) < 4 and passes < len(HOLE_OFFSETS):
+            last = max(cycle for cycle, record in env.export.records if record.flow == marker)
+            await bench.wait_until(lambda: bench.cycle >= last + interval - 300, interval, "the next pass")
+
+            # saturated hits from just before the pass reaches the flow until its record
+            reads = len(probe.reads)
+            before = record_count(env, flow)
+            probe.offset = HOLE_OFFSETS[passes]
+            probe.asked = None
+            probe.active = True
+            env.keys([tree.rule(flow)], rate=1.0)
+            await bench.wait_until(lambda: record_count(env, flow) > before, 8000, f"a record of flow {flow}")
+            probe.active = False
+            env.stop_keys()
+            await env.drain()
+            await env.run_commands([flush(flow)], limit=10_000)
+            passes += 1
+
+            env.check_answers()
+            hits, out = env.stats.totals(flow)
+            record = next(record for cycle, record in env.export.records[::-1] if record.flow == flow)
+            self.logger.info("pass %d: request for flow %d in cycle %s, reads of flow %d (cycle, lane, bank, bank "
+                             "of the cycle, other lane hits, hit in flight) %s, record of %d packets, flush of %d "
+                             "packets", passes, flow - 1, probe.asked, flow, probe.reads[reads:], record.packets,
+                             env.flush_log[-1][2])
+            bench.check(all(read[2] == read[3] for read in probe.reads[reads:]),
+                        "a sweep read taken outside its bank's read phase, so the probe's bank timing is wrong")
+            bench.check(hits.pair() == out.pair(), f"flow {flow} after pass {passes}: {hits.pair()} hit in both "
+                                                   f"lanes, {out.pair()} in records and flushes")
+            bench.check(not env.stats.lost_counts(flow).packets, f"a write of flow {flow}'s counts failed")
+            if len(probe.found) == 4:
+                break
+            env.keys([tree.rule(marker)], rate=0.02, lanes=(0,))
+            await bench.wait_until(lambda: record_count(env, marker) > len(starts), 2 * interval,
+                                   "a record of the marker")
+            starts = [cycle for cycle, record in env.export.records if record.flow == marker]
+
+        missing = sorted({(lane, bank) for lane in (0, 1) for bank in (0, 1)} - probe.found)
+        bench.check(not missing, f"in {passes} passes no sweep read of lane and bank {missing} met a hit of "
+                                 f"flow {flow} in the other lane and one in flight in its own")
         await env.final_drain(slack=64)
         await env.check_final_stamp()
 
