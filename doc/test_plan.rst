@@ -761,6 +761,14 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        reaches it
      - statistics model
    * - ``stats_top``
+     - ``SweepSameCycleTest``
+     - the sweep's read of each of the flow's four banks in a cycle in which the other lane's bank of the
+       same parity takes a hit of the flow and a hit of the flow is in flight in the read bank, found by
+       a cover point, and the record and a FLUSH right after it equal to the hits in both lanes
+     - sweep passes timed from a marker flow, both lanes saturated on the flow just before the pass
+       reaches it, a two-cycle hole in each lane's keys once per pass
+     - statistics model
+   * - ``stats_top``
      - ``CounterForwardTest``
      - 3,000 keys on one flow in consecutive cycles of one lane all counted
      - keys pushed back to back, sweep running
@@ -1709,11 +1717,16 @@ key's leaf row are covered by ``TreeMoveTest`` and ``LeafDoubleErrorTest``, a le
 lanes are stalled by ``FenceStallTest``. ``LeafSplitUnderTrafficTest`` and ``LeafDoubleErrorTest`` drive
 keys in lane 0 alone. ``RandomSoakTest`` adds leaf splits and double-bit errors in rule slots under keys
 in both lanes, though not with a key on the split or planted row in every cycle. The corner case of both
-lanes hitting one flow in the cycle its counter is swept has only ``SweepHitTest``, which shows that the
-flow's record was taken while both lanes hit it in at least seven cycles of eight, and checks the counter
-invariant, but does not show a hit of either lane in the cycle of the sweep's read of the flow. The
-planned test below closes that. The rules that decide each outcome are stated in the interface
-specification, mostly under Ordering and Completions.
+lanes hitting one flow in the cycle its counter is swept is covered by ``SweepHitTest`` and
+``SweepSameCycleTest``. ``SweepHitTest`` shows that the flow's record was taken while both lanes hit it
+in at least seven cycles of eight. ``SweepSameCycleTest`` finds, at the ports of the two statistics
+units, the sweep's read of each of the flow's four banks in a cycle in which the other lane's bank of the
+same parity takes a hit of the flow and a hit of the flow is still in the read bank's pipeline. Under
+saturated keys both lanes take their gaps for the sweep in the same cycle, so that cycle does not occur
+without help. The test therefore leaves a two-cycle hole in each lane's keys once per pass, timed from
+the sweep's request for the flow before, and the lane reads the bank in that slot while the other lane
+hits. Both tests check the counter invariant. The rules that decide each outcome are stated in the
+interface specification, mostly under Ordering and Completions.
 
 A second FENCE or FLUSH that reaches the parser while the first is held by stalled outputs is covered
 by ``FencePairTest``. The same rule is also checked in the units, where the ``cmd_parse`` unit test
@@ -1726,20 +1739,6 @@ measures the flush rate of row 20 against the rate that the interface specificat
 of deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size). Because the figure is
 approximate, the test accepts up to 10 % above it. The test fails, so it is marked as an expected
 failure and listed among the known issues.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 60
-
-   * - Test
-     - Source
-     - Stimulus and check
-   * - ``SweepSameCycleTest``
-     - corner case
-     - both lanes saturated on one flow, the sweep's read of each of the flow's four banks found by a
-       cover point in a cycle in which the other lane's bank of the same parity takes a hit of the flow
-       and a hit of the flow is still in the same bank's pipeline, checked by the counter invariant and
-       by a flush right after the record
 
 Cover points
 ------------
@@ -1882,6 +1881,11 @@ COUNT_ERROR, which the model does not give and ``CounterSaturationTest`` samples
      - true, when both lanes accepted a key of the flow in seven cycles in eight before its record
      - the record of ``SweepHitTest``
      - ``stats_top`` (``SweepHitTest``)
+   * - ``ext.sweep.read_in_hit_cycle``
+     - lane 0 bank 0, lane 0 bank 1, lane 1 bank 0, lane 1 bank 1, when the sweep's read of the bank
+       meets a hit of the flow in the other lane and one in flight in its own
+     - every sweep read of the flow in ``SweepSameCycleTest``
+     - ``stats_top`` (``SweepSameCycleTest``)
    * - ``read.table``
      - root, node, leaf, counter, map and overflow
      - the completion of every read
