@@ -25,6 +25,33 @@ The interface is specified in `doc/interface.rst`, the microarchitecture in `doc
 review of the plan in `doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software uses the
 register header `include/ery_pce_regs.h`.
 
+## Release 1.0
+
+This is release 1.0 of the block. It has every feature of the requirements' first release, listed
+under Features. The later work of the requirements (key profiles, four lanes, meters, per-tree
+telemetry and an off-chip tier) is not part of it. No data corruption or hang is known. The release
+was checked with these runs, whose figures stand under Measured results:
+
+| Run | Make target | Outcome |
+| --- | --- | --- |
+| Lint and elaboration at the full and reduced sizes | `make lint elab` | clean |
+| Unit and top-level tests, with the assertions and the concurrent forms of the proofs | `make test` | every test passes, one expected failure (`FlushRateTest`, see known issues) |
+| Line, branch and cover point coverage | `make coverage` | above 90 % of lines and of branches, every cover point bin hit or excluded with a reason |
+| Proofs at the formal size | `make formal` | every proof and cover run passes |
+| Deliberate one-line faults | `make mutants` | every row killed, proved equivalent or waived with a reason |
+| Murphi protocol models | `make model` | the three models pass |
+| Full-size synthesis | `make synth` | the clock met by the synthesis estimate |
+| Layout of every unit at the reduced size, WC and BC | `make pnr` | every unit passes |
+| Routed netlists against the RTL | `make pnr-equiv` | every unit proved from reset |
+| Gate-level runs of the synthesized reduced top | `make gls` | `Table1Test` and the reset check pass from unknown values |
+
+Three targets are missed, each with its best figure under Measured results and in the known issues:
+the CI run's half hour on eight cores and its time on two cores, seven keys in eight in short windows
+while keys, updates and maintenance are all saturated, and the specification's figure for a stream of
+delete and flush pairs. The layout, the equivalence proofs and the gate-level runs were made
+on the RTL as it stands (`rtl/` unchanged since commit 1d24a51). Lane 1, trees 1 to 3 and the second
+copies of the lane's units are represented in the layout by the copies that were laid out.
+
 ## Features
 
 - Top level `ery_pce_top` with two AXI4-Stream key inputs and result outputs, a 256-bit AXI4 master, an
@@ -202,8 +229,8 @@ The synthesis figures come from the tool's estimate of wires, clock tree and por
 full-size run reports -824 ps before any buffering repair, on wide nets that layout buffers, and its
 latest estimated path runs inside a leaf stage (tree 1 of lane 1), from a rule RAM's row select register
 into a partial syndrome register. It ran for 27 minutes on three threads of a shared machine (1,247 s
-of CPU) and peaked at 9.6 GB. The full syndrome
-check of every overflow entry on the lookup path accounts for about 270,000 of the cells. The reduced
+of CPU) and peaked at 9.6 GB. The full syndrome check of every overflow entry on the lookup path
+accounts for about 270,000 of the cells. The reduced
 top was synthesized with its units kept apart for the layout. Its estimate meets the clock with 3 ps to
 spare, on the same kind of path in one of the trees of lane 0, and the layout of tree 0, which stands
 for every tree, meets it with 440 ps to spare at WC.
@@ -228,15 +255,6 @@ for every tree, meets it with 440 ps to spare at WC.
   assume a start from reset with `rst_n` low for one clock, and the lane is proved with the synthesized
   netlists of its units inside, whose routed netlists are proved as units of their own. The top-level
   mutant proofs (M46, M52) ran before the synchronizer was boxed, with the guard turned off.
-- `Table1Test` has not run to its end on the synthesized netlist (`make gls`, `gls-table1`). Three runs
-  of the netlist of the unchanged RTL on a machine shared with other jobs ended early without a result.
-  From unknown values the kernel stopped the simulator for lack of memory twice, at 7.0 and 6.7 GB, after 6 and
-  33 minutes. A run from a random register state (`gls-table1_RANDOM_INIT=1`, 4.3 GB rising to 7.1 GB)
-  was ended by a termination signal from outside the run after 39 minutes. The test takes 1,673 cycles
-  on the RTL.
-- The reset check from unknown values (`gls-reset`) last passed on a netlist of the RTL with a reset copy
-  per unit and the data registers left without reset as they stood before the merger's and scrubber's
-  registers lost theirs too. It has not been rerun since.
 - Keys per cycle: credit saved while no token waits is spent later, so tokens and maintenance take at
   most ⌈W/N⌉ + B + 1 slots in a window of W cycles (B the largest batch). A lane therefore accepts at
   least 7W/8 − B − 1 keys in any window, and seven in eight over long runs, but a short window that
@@ -315,7 +333,10 @@ for every tree, meets it with 440 ps to spare at WC.
   pairs applies one delete every 53.7 cycles at reduced size with keys of every rule offered in both
   lanes, where the specification gives about LAT + 20 = 44 cycles and the test allows 10 % above that.
   Each flush takes 46.9 cycles from its admission in the later lane to the issue of its completion
-  write, and the next flush enters 6.0 cycles after that.
+  write, and the next flush enters 6.0 cycles after that. The same stream gave 49.0 cycles a pair when
+  every key missed and 47.0 with no keys, so most of the excess comes with hits, under which a flush's
+  clear of the second counter bank waits for a gap in that bank. The specification does not say whether
+  its figure holds under such hits.
 - The completion buffer (128 x 31 bits) sits in flops inside the completion writer rather than behind
   the RAM wrapper, and so does the record writer's queue of the flows of sent export records (128 x 16
   bits). Each is under the wrapper's flop limit of 4,096 bits.
