@@ -37,7 +37,7 @@ was checked with these runs, whose figures stand under Measured results:
 | Lint and elaboration at the full and reduced sizes | `make lint elab` | clean |
 | Unit and top-level tests, with the assertions and the concurrent forms of the proofs | `make test` | every test passes, one expected failure (`FlushRateTest`, see known issues) |
 | Line, branch and cover point coverage | `make coverage` | above 90 % of lines and of branches, every cover point bin hit or excluded with a reason |
-| Proofs at the formal size | `make formal` | every proof and cover run passes |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in the release's CI run (489 s beside the other targets, 446 s of CPU); the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
 | Deliberate one-line faults | `make mutants` | every row killed, proved equivalent or waived with a reason |
 | Murphi protocol models | `make model` | the three models pass |
 | Full-size synthesis | `make synth` | the clock met by the synthesis estimate |
@@ -214,10 +214,10 @@ corner, from `make pnr` (`pnr/check_layout.py`).
 | Export sweep under saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow, 32,768 cycles a pass (reduced size); 4,194,304 cycles (7.3 ms) computed for the full size | `make test` (`stats_top`, `SweepProgressTest`) |
 | Delete and flush pairs, keys of every rule offered in every cycle of both lanes, outputs ready, no export record outstanding | about LAT + 20 cycles a pair by the specification (44 at reduced size, 65 at full size), no requirement | not met: 53.7 cycles a pair in each lane at reduced size (see known issues) | `make test` (`update`, `FlushRateTest`) |
 | Overflow writes only, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s (one in 5.75 cycles) | 134.6 M/s per lane (one in 4.27 cycles), no key dropped | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
-| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in 18 minutes with one job on a machine under a load of about 30 on eight cores (8 minutes of process time); 12 proofs and 11 cover runs took 52 s with 8 jobs before the overflow and tree-map proofs, which add about 21 s of process time; the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
-| CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 67.5 minutes (4,040 s in make), passed, on the commit that added the compiler cache, with other jobs on the machine for its first 22 minutes and a second `make test` beside its last 25; 18,332 s of CPU (lint 257, elab 21, formal 476, test 5,577, coverage 8,642, mutants 3,359) | `.ci/run` |
-| CI run as above, held to two cores | under 90 minutes | not met: not measured on the final tree; the 18,332 s of CPU of the eight-core run need at least 153 minutes on two cores | `taskset -c 0,1 .ci/run` |
-| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full` and `regs_full`, 218 of 218 cover point bins hit, 15 excluded with a reason | `make coverage` |
+| Proofs at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` | every proof PASS | 14 proofs and 13 cover runs PASS in the release's CI run (489 s beside the other targets, 446 s of CPU); the counter proof is bounded at 20 cycles, its unbounded form (`FORMAL_LONG=1`) passed in 6.5 and in 9.2 minutes | `make formal` |
+| CI run, `.ci/run` on a clean clone with an empty `HOME`, eight cores | about half an hour | not met: 53 minutes (3,175 s in make), passed, on the release's tree with the machine otherwise idle; 18,853 s of CPU (lint 208, elab 21, formal 446, test 6,204, coverage 8,965, mutants 3,002), with 250 tests in `make test` | `.ci/run` |
+| CI run as above, held to two cores | under 90 minutes | not met: not measured; the 18,853 s of CPU of the eight-core run need at least 157 minutes on two cores, over CI's two hours | `taskset -c 0,1 .ci/run` |
+| Line and branch coverage of `rtl/` | at least 90 % of lines and of branches | 97.3 % of lines (719 of 739) and 99.5 % of branches (1,038 of 1,043) over every suite but `top_full`, `regs_full` and `overflow_full`, 222 of 222 cover point bins hit over 13 top-level suites, 15 excluded with a reason | `make coverage` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | 26 ps spare by the synthesis layout estimate; 2,893,190 cells, 594,039 registers, 2,222 SRAM and register-file macros, 6,265,335 um2; RTL of commit 1d24a51 | `make synth` |
 | Synthesis, reduced top (SIZE 1) with its units kept apart, slow corner, 575 MHz | no negative slack | 3 ps spare by the synthesis layout estimate, on a path inside a leaf stage of a tree; 818,512 cells, 165,703 registers, 700 SRAM and register-file macros, 184,981 um2 | `make pnr` (synthesis step) |
 | Control outputs after reset from unknown register values, synthesized reduced top | every valid, ready, `irq` and AXI control output known in every cycle | known in each of 4,000 cycles; netlist of the RTL of commit 1d24a51 with its units kept apart (818,512 cells), 90 minutes of simulation, 9.7 GB | `make gls` (`gls-reset`) |
@@ -278,34 +278,34 @@ for every tree, meets it with 440 ps to spare at WC.
   example showed. Two more are the arms at which the scrubber's 32-bit elapsed and waiting times stop at
   their largest value, which no test reaches in simulation time.
 - CI time: every target of `.ci/run` shares one job server, the Verilator builds compile through ccache,
-  a mutant row stops at its first killing test, and `StampWrapTest` starts its token stamps near 65,536
-  instead of issuing 65,600 writes. The last full run needed 18,332 s of CPU, of which coverage took
-  8,642 s and test 5,577 s, so it misses half an hour on eight cores (67.5 minutes on a machine shared
-  with other jobs) and cannot finish on two cores within CI's two hours. Since then cocotb's paths are
-  found once per run instead of four times in each suite run (about 1.5 s of CPU each), and the mutant
-  target takes the baselines of the 13 suites that its rows name whole from `make test`, whose tests
-  took about 290 s there. `make coverage` no longer runs `overflow_full` (939 s of CPU for its build
-  and run). The whole run has not been measured again. Most of the rest cannot be cut by the
-  testbench: the simulators spend 82 to 85 % of a top-level test in the design and 10 to 15 % in
-  Python, and a top-level test costs about as much CPU on the Verilator build as on the default
-  simulator (31 s and 26 s for `LeafDoubleErrorTest`), so `make coverage` repeats the cost of
-  `make test` on top of its builds. The reduced top's Verilator build took 1,404 s of CPU from an empty
-  cache. At `-O0` it compiled in 600 s in place of 1,321 s, but the test ran 3.3 times slower, so the
-  builds stay at `-O1`. The next steps are to make only the signals that the testbench reaches public
-  in the Verilator builds, in place of `--public-flat-rw` (54 % of the Verilator run above is spent in
-  the model's input-combinational region), and to leave out of `make coverage` the top-level suites
-  that add no line, branch or cover bin to the others, measured on the merged data of a full run.
-  Of the two full-size unit suites, `stats_full` hits one branch (`rtl/ery_stats.sv`, line 242) that
-  `stats` misses, so it stays. Whether a top-level suite hits it was not measured.
+  a mutant row stops at its first killing test, cocotb's paths are found once per run, the mutant
+  target takes the baselines of the suites that its rows name whole from `make test` in the same call,
+  `make coverage` leaves out `overflow_full`, and `StampWrapTest` starts its token stamps near 65,536
+  instead of issuing 65,600 writes. The release's run still needed 18,853 s of CPU, because the soak
+  suite and five new top-level tests came in beside these savings. It took 53 minutes on eight cores,
+  against the half hour that CI aims at, and cannot finish on two cores within CI's two hours. Coverage
+  (8,965 s) and test (6,204 s) are the bulk, and the last coverage jobs to end were the `stats_top` and
+  `write_errors` suites, each run whole. Most of the CPU cannot be cut by the testbench: the simulators
+  spend 82 to 85 % of a top-level test in the design and 10 to 15 % in Python, and a top-level test
+  costs about as much CPU on the Verilator build as on the default simulator (31 s and 26 s for
+  `LeafDoubleErrorTest`), so `make coverage` repeats the cost of `make test` on top of its builds. The
+  reduced top's Verilator build took 1,404 s of CPU from an empty cache. At `-O0` it compiled in 600 s
+  in place of 1,321 s, but the test ran 3.3 times slower, so the builds stay at `-O1`. The next steps
+  are to make only the signals that the testbench reaches public in the Verilator builds, in place of
+  `--public-flat-rw` (54 % of the Verilator run above is spent in the model's input-combinational
+  region), to split the long suites into parts as the top-level tests are, and to leave out of
+  `make coverage` the top-level suites that add no line, branch or cover bin to the others, measured on
+  the merged data of a full run. Of the two full-size unit suites, `stats_full` hits one branch
+  (`rtl/ery_stats.sv`, line 242) that `stats` misses, so it stays.
 - Mutants: all 62 rows of `dv/mutants/mutants.tsv` run in CI. In the last run (`dv/mutants/results.tsv`)
   54 were killed, seven survivors are proved equivalent by the equivalence checker, and M38 is waived
   with its reason in `dv/mutants/waivers.tsv`. M38 sets a reset value that only an operation in the first
   two cycles after reset could see, and the statistics unit takes no operation before its counter
   initialization ends, so the unit test of an operation in the first cycle that takes one
   (`first_cycle_after_reset`) does not kill it, and its equivalence runs from reset ended without a
-  verdict after 20 and 40 minutes. The proofs at the top level (M46, M52) ran with the checker's guard against
-  pulses on clocks and resets turned off, and those through the overflow and read-back wrappers (M64,
-  M65) from a free power-up state, M65 also from reset.
+  verdict after 20 and 40 minutes. The proofs at the top level (M46, M52) ran with the checker's guard
+  against pulses on clocks and resets turned off, and those through the overflow and read-back wrappers
+  (M64, M65) from a free power-up state, M65 also from reset.
 - The top-level suites start from a random register state, which makes the top two-state there, so X
   propagation is not checked in them. On the synthesized netlist, `Table1Test` and the reset check start
   from X.
