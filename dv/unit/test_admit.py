@@ -1,6 +1,8 @@
+import math
 import random
 
 import cocotb
+import numpy
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from dv.unit import layouts
@@ -18,7 +20,11 @@ class AdmitBench:
         self.key_rate = 1.0
         self.tokens = True
         self.batch_len = 1
+        self.batch_lengths = None
+        self.group_len = None
         self.batch_popped = 0
+        self.token_rng = random.Random(47)
+        self.trace = None
         self.scrub = False
         self.scrub_urgent = False
         self.gaps = False
@@ -72,7 +78,9 @@ class AdmitBench:
             dut.tok_valid.value = int(self.tokens)
             dut.tok_tag.value = self.cycle & 0xFF
             # only the head token of a batch carries its length
-            dut.tok_batch_len.value = 0 if self.batch_popped else self.batch_len
+            if self.group_len is None:
+                self.group_len = self.token_rng.choice(self.batch_lengths) if self.batch_lengths else self.batch_len
+            dut.tok_batch_len.value = 0 if self.batch_popped else self.group_len
             dut.scrub_valid.value = int(self.scrub)
             dut.scrub_urgent.value = int(self.scrub_urgent)
             dut.scrub_write.value = self.scrub_write
@@ -84,11 +92,15 @@ class AdmitBench:
             taken = read(dut.scrub_valid) and read(dut.scrub_ready)
             popped = read(dut.tok_pop)
             if popped:
-                self.batch_popped = (self.batch_popped + 1) % self.batch_len
+                self.batch_popped = (self.batch_popped + 1) % self.group_len
+                if not self.batch_popped:
+                    self.group_len = None
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.cycle += 1
             self.count("keys", accepted)
+            if self.trace is not None:
+                self.trace.append(accepted)
             self.count("tokens", popped)
             self.check_slot(taken)
 
@@ -281,3 +293,55 @@ async def unused_reservation_goes_to_token(dut):
         raise CheckError(f"too few scrub slots to show anything: {got}")
     if got.get("bubbles", 0):
         raise CheckError(f"{got['bubbles']} slots left admission empty while keys and single tokens waited")
+
+
+def worst_windows(trace, widths, token_share, max_batch):
+    """For each window width W, the fewest keys in any W consecutive cycles of the trace and the margin over
+    W - ceil(W/N) - B - 1, the least the slot share and the batch credit leave to keys."""
+    sums = numpy.concatenate(([0], numpy.cumsum(numpy.asarray(trace, dtype=numpy.int64))))
+    worst = {}
+    for width in widths:
+        keys = sums[width:] - sums[:-width]
+        start = int(numpy.argmin(keys))
+        bound = width - math.ceil(width / token_share) - max_batch - 1
+        worst[width] = (int(keys[start]), bound, start)
+    return worst
+
+
+@cocotb.test()
+async def sustained_key_rate(dut):
+    """Keys in every cycle, a token FIFO that never empties (single tokens and largest batches mixed), and an
+    overdue scrub and gap requests always raised: in every window of W cycles keys keep all but
+    ceil(W/N) + B + 1 slots, so seven keys in eight over a long run."""
+    token_share = 8
+    for maint_share in (8, 2):
+        bench = AdmitBench(dut, token_share=token_share, maint_share=maint_share)
+        bench.batch_lengths = (1, bench.cfg.max_batch)
+        bench.scrub = bench.scrub_urgent = bench.gaps = True
+        await bench.start(clock=maint_share == 8)
+        await bench.run(1000)
+        cycles = 100_000
+        bench.trace = []
+        got = await bench.measure(cycles)
+        max_batch = bench.cfg.max_batch
+        maintenance = got.get("scrub_slots", 0) + got.get("gaps0", 0) + got.get("gaps1", 0)
+        dut._log.info("N=%d M=%d B=%d: %s", token_share, maint_share, max_batch, got)
+        dut._log.info("measured: N=%d M=%d B=%d: %.4f keys per cycle over %d cycles", token_share, maint_share,
+                      max_batch, got["keys"] / cycles, cycles)
+        if got["tokens"] < cycles / (4 * token_share) or maintenance < cycles / (4 * token_share * maint_share):
+            raise CheckError(f"M={maint_share}: tokens or maintenance hardly entered, nothing was contended: {got}")
+
+        widths = sorted(set(range(1, 257)) | {500, 1000, 2000, 6000, 10000, 50000, cycles})
+        worst = worst_windows(bench.trace, widths, token_share, max_batch)
+        for width in (6000, cycles):
+            keys, bound, start = worst[width]
+            dut._log.info("measured: M=%d worst window of %d cycles from cycle %d: %d keys (%.4f per cycle), "
+                          "bound %d", maint_share, width, start, keys, keys / width, bound)
+        short = [(width, keys, bound, start) for width, (keys, bound, start) in worst.items() if keys < bound]
+        tightest = min(worst.items(), key=lambda item: item[1][0] - item[1][1])
+        dut._log.info("M=%d: smallest margin over the bound %d keys, in a window of %d cycles", maint_share,
+                      tightest[1][0] - tightest[1][1], tightest[0])
+        if short:
+            width, keys, bound, start = min(short, key=lambda item: item[1] - item[2])
+            raise CheckError(f"M={maint_share}: {len(short)} window widths below the bound, worst {keys} keys "
+                             f"in the {width} cycles from cycle {start}, bound {bound}")
