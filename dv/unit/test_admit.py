@@ -308,6 +308,27 @@ def worst_windows(trace, widths, token_share, max_batch):
     return worst
 
 
+def check_key_windows(dut, label, trace, token_share, max_batch):
+    """Check the key bound on every window of a set of widths, at every start in the trace."""
+    cycles = len(trace)
+    widths = sorted(width for width in set(range(1, 257)) | {500, 1000, 2000, 6000, 10000, 50000, cycles}
+                    if width <= cycles)
+    worst = worst_windows(trace, widths, token_share, max_batch)
+    for width in (6000, cycles):
+        if width in worst:
+            keys, bound, start = worst[width]
+            dut._log.info("measured: %s worst window of %d cycles from cycle %d: %d keys (%.4f per cycle), "
+                          "bound %d", label, width, start, keys, keys / width, bound)
+    tightest = min(worst.items(), key=lambda item: item[1][0] - item[1][1])
+    dut._log.info("%s: smallest margin over the bound %d keys, in a window of %d cycles", label,
+                  tightest[1][0] - tightest[1][1], tightest[0])
+    short = [(width, keys, bound, start) for width, (keys, bound, start) in worst.items() if keys < bound]
+    if short:
+        width, keys, bound, start = min(short, key=lambda item: item[1] - item[2])
+        raise CheckError(f"{label}: {len(short)} window widths below the bound, worst {keys} keys "
+                         f"in the {width} cycles from cycle {start}, bound {bound}")
+
+
 @cocotb.test()
 async def sustained_key_rate(dut):
     """Keys in every cycle, a token FIFO that never empties (single tokens and largest batches mixed), and an
@@ -331,17 +352,28 @@ async def sustained_key_rate(dut):
         if got["tokens"] < cycles / (4 * token_share) or maintenance < cycles / (4 * token_share * maint_share):
             raise CheckError(f"M={maint_share}: tokens or maintenance hardly entered, nothing was contended: {got}")
 
-        widths = sorted(set(range(1, 257)) | {500, 1000, 2000, 6000, 10000, 50000, cycles})
-        worst = worst_windows(bench.trace, widths, token_share, max_batch)
-        for width in (6000, cycles):
-            keys, bound, start = worst[width]
-            dut._log.info("measured: M=%d worst window of %d cycles from cycle %d: %d keys (%.4f per cycle), "
-                          "bound %d", maint_share, width, start, keys, keys / width, bound)
-        short = [(width, keys, bound, start) for width, (keys, bound, start) in worst.items() if keys < bound]
-        tightest = min(worst.items(), key=lambda item: item[1][0] - item[1][1])
-        dut._log.info("M=%d: smallest margin over the bound %d keys, in a window of %d cycles", maint_share,
-                      tightest[1][0] - tightest[1][1], tightest[0])
-        if short:
-            width, keys, bound, start = min(short, key=lambda item: item[1] - item[2])
-            raise CheckError(f"M={maint_share}: {len(short)} window widths below the bound, worst {keys} keys "
-                             f"in the {width} cycles from cycle {start}, bound {bound}")
+        check_key_windows(dut, f"M={maint_share}", bench.trace, token_share, max_batch)
+
+
+@cocotb.test()
+async def withdrawn_reservations_keep_key_share(dut):
+    """A reserved slot whose overdue scrub has gone by the time it comes, with only batches waiting, stays
+    within the tick that reserved it, so keys still keep all but ceil(W/N) + B + 1 slots of every window."""
+    token_share, maint_share = 8, 2
+    bench = AdmitBench(dut, token_share=token_share, maint_share=maint_share)
+    bench.batch_lengths = (bench.cfg.max_batch,)
+    bench.scrub_urgent = True
+    await bench.start()
+    await bench.run(1000)
+    cycles = 20_000
+    bench.trace = []
+    before = dict(bench.counts)
+    for _ in range(cycles):
+        bench.scrub = bench.rng.random() < 0.5
+        await bench.run(1)
+    got = {name: value - before.get(name, 0) for name, value in bench.counts.items()}
+    dut._log.info("scrub requests withdrawn at random, batches of %d: %s", bench.cfg.max_batch, got)
+    dut._log.info("measured: withdrawn scrubs: %.4f keys per cycle over %d cycles", got["keys"] / cycles, cycles)
+    if got.get("scrub_slots", 0) < cycles / (4 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
+        raise CheckError(f"too few scrub or token slots to show anything: {got}")
+    check_key_windows(dut, "withdrawn scrubs", bench.trace, token_share, bench.cfg.max_batch)
