@@ -136,7 +136,8 @@ Maintenance slots are scheduled beside the tokens. A slot that no key or token t
 statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
 every M-th tick (M is the maintenance share register), and admission then reserves the next slot of the
 parity it needs, outside any batch. While that slot is owed, later opportunities leave their credit to
-the tokens, and a reserved slot whose request has gone is treated as free. The opportunities alternate
+the tokens, and a reserved slot whose request has gone is treated as free. Such a slot earns no credit
+if it stays empty, because its tick's credit already paid for it. The opportunities alternate
 between the two parities, so neither statistics bank can be starved by keys and tokens that fall on the
 other. Admission's own phase bit toggles in every cycle from reset and is given to the statistics units.
 

@@ -436,7 +436,7 @@ Tokens are paced by a credit count:
   an odd N, k = 0, 1, 2 and so on, counted from ``init_done``, so that the reserved slot alternates
   between even and odd cycles,
 * one credit is earned for every idle slot, in which neither a key nor a token nor a maintenance
-  operation entered,
+  operation entered and which was not reserved for maintenance,
 * the count never exceeds the largest batch.
 
 A write to ``TOKEN_SHARE`` takes effect at the next tick. The interval that is running keeps the old N,
@@ -459,7 +459,10 @@ opportunity, and successive opportunities serve even and odd slots in turn. At a
 statistics request whose bank parity matches, or an overdue scrub, takes the tick's credit in place of
 the tokens, and ``tready`` is held low for the next slot of that parity that does not fall inside a
 batch. When both can use the opportunity they take turns. An opportunity that no request can use leaves
-its credit to the tokens. A write to ``MAINT_SHARE`` takes effect at once, so the next opportunity is
+its credit to the tokens. A request can be gone by the time its reserved slot comes (served in a free
+slot, or a scrub write cancelled). The slot then goes to a single token, a gap or a scrub as a free slot
+does, but it earns no token credit if it stays empty, because the tick's credit has already paid for it.
+A write to ``MAINT_SHARE`` takes effect at once, so the next opportunity is
 the first tick at which the ticks since the last opportunity reach the new M. A scrub read is overdue
 once it has waited ``SCRUB_PERIOD`` cycles for a free
 slot, and a scrub write is overdue at once. Every statistics gap request is served as overdue. When keys

@@ -297,7 +297,7 @@ module ery_admit #(
   end
 
   // token credit
-  assign earn_idle = slot_free && !idle_pop && !free_gap && !free_scrub;
+  assign earn_idle = in_free_q && !idle_pop && !free_gap && !free_scrub;
   assign spend = run_start ? TOKEN_SUM_W'(head_len) : '0;
   assign token_credit_sum = TOKEN_SUM_W'(token_credit_q) + TOKEN_SUM_W'(token_tick)
       + TOKEN_SUM_W'(earn_idle) - spend;
@@ -363,7 +363,8 @@ module ery_admit #(
 
   // maintenance slots
   // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub.
-  // a reserved slot whose request has gone (served in a free slot, or a cancelled scrub write) is free.
+  // a reserved slot whose request has gone (served in a free slot, or a cancelled scrub write) is free,
+  // but earns no token credit if it stays empty, because its tick's credit already paid for it.
   assign maint_scrub_use = in_maint_q && in_maint_scrub_q && scrub_valid;
   assign maint_gap_use = in_maint_q && !in_maint_scrub_q && gap_req && (gap_bank == in_maint_parity_q);
   assign slot_free = in_free_q || (in_maint_q && !maint_scrub_use && !maint_gap_use);
