@@ -377,3 +377,28 @@ async def withdrawn_reservations_keep_key_share(dut):
     if got.get("scrub_slots", 0) < cycles / (4 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
         raise CheckError(f"too few scrub or token slots to show anything: {got}")
     check_key_windows(dut, "withdrawn scrubs", bench.trace, token_share, bench.cfg.max_batch)
+
+
+@cocotb.test()
+async def random_updates_keep_key_share(dut):
+    """Batches of random length, scrub requests that come and go, and gap requests of both banks beside keys
+    in every cycle: keys keep all but ceil(W/N) + B + 1 slots of every window."""
+    token_share, maint_share = 8, 3
+    bench = AdmitBench(dut, token_share=token_share, maint_share=maint_share)
+    max_batch = bench.cfg.max_batch
+    bench.batch_lengths = (1, 1, 2, 3, max_batch // 2, max_batch - 1, max_batch)
+    bench.scrub_urgent = bench.gaps = True
+    await bench.start()
+    await bench.run(1000)
+    cycles = 30_000
+    bench.trace = []
+    before = dict(bench.counts)
+    for _ in range(cycles):
+        bench.scrub = bench.rng.random() < 0.7
+        await bench.run(1)
+    got = {name: value - before.get(name, 0) for name, value in bench.counts.items()}
+    dut._log.info("random batches and scrub requests: %s", got)
+    dut._log.info("measured: random updates: %.4f keys per cycle over %d cycles", got["keys"] / cycles, cycles)
+    if got.get("scrub_slots", 0) < cycles / (4 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
+        raise CheckError(f"too few scrub or token slots to show anything: {got}")
+    check_key_windows(dut, "random updates", bench.trace, token_share, max_batch)
