@@ -374,7 +374,8 @@ async def withdrawn_reservations_keep_key_share(dut):
     got = {name: value - before.get(name, 0) for name, value in bench.counts.items()}
     dut._log.info("scrub requests withdrawn at random, batches of %d: %s", bench.cfg.max_batch, got)
     dut._log.info("measured: withdrawn scrubs: %.4f keys per cycle over %d cycles", got["keys"] / cycles, cycles)
-    if got.get("scrub_slots", 0) < cycles / (4 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
+    # reservations wait behind whole batches, so at the full size's B = 64 fewer scrubs get through
+    if got.get("scrub_slots", 0) < cycles / (8 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
         raise CheckError(f"too few scrub or token slots to show anything: {got}")
     check_key_windows(dut, "withdrawn scrubs", bench.trace, token_share, bench.cfg.max_batch)
 
