@@ -1525,6 +1525,25 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - keys and single tokens in every cycle, overdue scrub requests present in half the cycles at random,
        M = 2, over 6,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``sustained_key_rate``
+     - at least W − ⌈W/N⌉ − B − 1 keys in every window of W cycles, for every W from 1 to 256 and for
+       500, 1,000, 2,000, 6,000, 10,000, 50,000 and 100,000 cycles, and the keys per cycle logged
+     - keys, overdue scrubs and gap requests in every cycle, a token FIFO that never empties with single
+       tokens and largest batches mixed, N = 8 at M = 8 and 2, over 100,000 cycles each
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``withdrawn_reservations_keep_key_share``
+     - the same windows as ``sustained_key_rate``, with reserved slots whose scrub request has gone
+     - keys in every cycle, largest batches only, overdue scrub requests present in half the cycles at
+       random, N = 8 and M = 2, over 20,000 cycles
+     - slot scheduling rules of the specification
+   * - ``admit``
+     - ``random_updates_keep_key_share``
+     - the same windows as ``sustained_key_rate``
+     - keys and gap requests in every cycle, batches of random length from 1 to B, overdue scrub requests
+       present in 70 % of the cycles at random, N = 8 and M = 3, over 30,000 cycles
+     - slot scheduling rules of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten
