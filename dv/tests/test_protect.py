@@ -12,10 +12,11 @@ from dv.model.elog import (
     Location,
 )
 from dv.model.formats import EMPTY_SLOT
-from dv.model.regs import BY_NAME, IRQ_STATUS
+from dv.model.regs import BY_NAME, IRQ_STATUS, TOKEN_SHARE
 from dv.model.secded import NODE_CODE, RULE_CODE
 from dv.tb.axil import RegAccess
 from dv.tb.ext_env import ExtTest, FlowKeys, PortTree, sample_scrub
+from dv.tb.key_rate import SlotRecorder, check_windows
 
 FLOWS = [5, 6, 7, 8, 9, 10, 11, 12]
 SPARE_ROW = 9
@@ -360,13 +361,17 @@ class HotRowErrorTest(ExtTest):
 @pyuvm.test()
 class MaintenanceProgressTest(ExtTest):
     """Hits in every cycle of both lanes and a full command ring: the sweep keeps exporting, a planted
-    single-bit error is corrected, and keys keep seven slots in eight."""
+    single-bit error is corrected, and every window of W cycles holds at least 7W/8 - B - 1 keys."""
 
     budget = 60_000
+    span = 6000
 
     async def scenario(self, env):
         bench = env.bench
         await env.setup(inject=True, scrub=1, sweep=1, maint=2)
+        share = await env.regs.read(TOKEN_SHARE)
+        bench.check(share == 8, f"TOKEN_SHARE reads {share}, the bound takes N = 8")
+        batch = env.cfg.max_batch
         tree = PortTree(0, base_row=4)
         flows = [40 + index for index in range(8)]
         await env.install(tree, [1] + flows)
@@ -380,21 +385,34 @@ class MaintenanceProgressTest(ExtTest):
 
         await bench.wait(200)
         start = bench.cycle
-        accepted = [source.stats.accepted for source in env.sources]
+        recorder = SlotRecorder(env, start, start + self.span)
         records = env.export.written
-        while bench.cycle - start < 6000:
+        while not recorder.done:
             room = 40 - env.ring.outstanding
             if room > 0:
                 env.submit([next(writes) for _ in range(room)])
             await bench.wait(16)
-        window = bench.cycle - start
-        keys = [source.stats.accepted - before for source, before in zip(env.sources, accepted)]
         exported = env.export.written - records
         corrected = (await env.ecc_counts())[0]
-        self.logger.info("measured: keys per cycle %s with hits and updates saturated, %d records and %d "
-                         "corrections in %d cycles", [round(k / window, 4) for k in keys], exported, corrected,
-                         window)
-        bench.check(exported >= len(flows), f"{exported} export records in {window} cycles of saturated hits")
+
+        # the keys of the span are answered LAT cycles later, and their stamps count the tokens
+        await bench.wait(env.latency + 8)
+        results = []
+        for lane, board in enumerate(env.scoreboards):
+            whole, later, tightest, checked, failing, failure, holes = check_windows(recorder, lane, board,
+                                                                                     share, batch)
+            results.append((lane, whole, failing, failure, holes))
+            self.logger.info("measured: %s", whole.describe())
+            self.logger.info("measured: %s", later.describe())
+            self.logger.info("measured: %d windows of a multiple of %d cycles, %d below the bound, the tightest "
+                             "%s", checked, share, failing, tightest.describe())
+            if failure:
+                self.logger.info("measured: %d windows below the bound, the shortest %s", failing, failure.describe())
+            if holes:
+                self.logger.info("lane %d: no key offered, or the output stalled, in %d cycles of the span, "
+                                 "first %s", lane, len(holes), holes[:8])
+        self.logger.info("measured: %d records and %d corrections in %d cycles", exported, corrected, self.span)
+        bench.check(exported >= len(flows), f"{exported} export records in {self.span} cycles of saturated hits")
         bench.check(corrected == 2, f"ECC_CORRECTED reads {corrected}, the planted error was not corrected")
 
         await env.wait_commands(limit=20_000)
@@ -402,10 +420,13 @@ class MaintenanceProgressTest(ExtTest):
         await env.final_drain(slack=64)
         entries, dropped = await env.read_log()
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place) for lane in (0, 1)])
-        for lane, count in enumerate(keys):
-            # the credit count may hold a largest batch saved before the window
-            bench.check(count + env.cfg.max_batch + 1 >= 7 * window / 8,
-                        f"lane {lane}: {count} keys in {window} cycles")
+
+        # the bound holds only with a key offered in every cycle and the output ready
+        for lane, whole, failing, failure, holes in results:
+            bench.check(whole.cycles == self.span, f"lane {lane}: {whole.cycles} cycles recorded of {self.span}")
+            bench.check(not holes, f"lane {lane}: no key offered, or the output stalled, in cycles {holes[:8]}")
+            if failing:
+                bench.fail(f"{failing} windows below 7W/8 - B - 1 keys, the shortest {failure.describe()}")
         await env.check_final_stamp()
 
 
