@@ -725,11 +725,14 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - model, error log model
    * - ``protect``
      - ``MaintenanceProgressTest``
-     - export records and a scrub correction under saturated hits and updates, at least 7W/8 − B − 1
-       keys in each lane in a window of W cycles, measured
+     - export records and a scrub correction under saturated hits and updates, and in each lane at
+       least 7W/8 − B − 1 key handshakes in every window of W cycles inside the 6,000 measured, for
+       every W that is a multiple of 8 (B = 16 at reduced size, TOKEN_SHARE read as 8). A cycle of the
+       span with no key offered or with the output stalled fails the test. The span, the window of
+       least margin and the tokens between its keys, counted from their stamps, are logged
      - keys in every cycle hitting eight flows, started when a sweep pass has just passed a marker flow
        below them, 40 writes outstanding, a single-bit error in a row that no key reads, 6,000 cycles
-     - the specification's target, statistics model
+     - the specification's slot bound, statistics model
    * - ``protect``
      - ``ErrorLogFullTest``
      - sixteen entries held with their repeats, every other event counted as dropped, ECC_UNCORRECTED
