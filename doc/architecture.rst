@@ -515,6 +515,10 @@ count mostly sets the wiring and the output mux.
      - 128 per lane, in flops
      - group length, 7 bits
 
+Two arrays sit in flops inside their units rather than behind the RAM wrapper: the completion buffer
+(128 entries of 31 bits) in the completion writer, and the record writer's queue of the flows of sent
+export records (128 entries of 16 bits). Each is under the wrapper's flop limit of 4,096 bits.
+
 Budgets
 -------
 

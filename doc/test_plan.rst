@@ -1740,6 +1740,13 @@ of deletes and flushes, about LAT + 20 cycles a pair (44 at the reduced size). B
 approximate, the test accepts up to 10 % above it. The test fails, so it is marked as an expected
 failure and listed among the known issues.
 
+In its last run ``FlushRateTest`` measured one delete every 53.7 cycles in each lane at the reduced
+size. Each flush took 46.9 cycles from its admission in the later lane to the issue of its completion
+write, and the next flush entered 6.0 cycles after that. The same stream gave 49.0 cycles a pair when
+every key missed and 47.0 with no keys, so most of the excess comes with hits. Under hits of every
+rule a flush's clear of the second counter bank waits for a gap in that bank. The specification does
+not say whether its figure holds under such hits.
+
 Cover points
 ------------
 
@@ -1958,7 +1965,16 @@ Functions that only compute parameters while the design elaborates are excluded 
 
 Verilator 5.052 never counts a ``case`` or ``if`` arm that returns from a function, even when the arm
 runs, so such arms (``ery_pkg::key_dim`` among them) read zero in every run. They are not excluded and
-count as unhit.
+count as unhit. A small example showed the same. Most of the unhit lines and branches are such arms, in
+``ery_pkg::key_dim``, the event decode of ``ery_regs``, the check positions of ``ery_lane`` and the
+syndrome class of ``ery_read_back``. Two more are the arms at which the scrubber's 32-bit elapsed and
+waiting times stop at their largest value, which no test reaches in simulation time.
+
+``overflow_full`` is left out as well. Its Verilator model took 877 s of CPU to build and 62 s to run,
+and every line and branch point of that run is also in the run of the ``overflow`` suite, where each
+point that it hit was hit too, so the figures do not change. The other full-size unit suite,
+``stats_full``, stays in, because it hits one branch (``rtl/ery_stats.sv``, line 242) that ``stats``
+misses.
 
 Mutation testing
 ----------------
@@ -2194,3 +2210,53 @@ ahead of it and none behind it. A key behind a batch therefore sees all of its t
 overflow and tree-map writes and a key ahead of it none, so a tree-map swap inside a batch takes effect
 for exactly the keys that see the rest of the batch. The top-level scoreboard checks the whole property
 in simulation.
+
+Limits of the checks
+--------------------
+
+``ErrorResultsTest`` plants a double error, not a single one, in the rule slot that it checks. A lookup
+of a row with a single error hands the row to the scrubber, which may correct it while the keys run, and
+the test's scoreboard cannot tell from which key on the row is good again. Single errors on the lookup
+path, with keys running until the scrubber rewrites the row, are checked by ``ScrubSingleErrorTest``
+(``protect``).
+
+The cycle in which ``ECC_CORRECTED`` counts a correction is checked only in the error log's unit test
+(``corrections_counted_in_the_register_cycle``), from the specification's slot rule and the scrubber's
+delays to the log. The top-level tests check the count after each scrub, not its cycle.
+
+Error injection covers node, rule-slot and overflow writes. No command writes a counter row, so the
+counter error tests plant their errors through the memory models, and the test of a third upset on an
+overflow entry marked bad plants it through the unit testbench.
+
+A table read can be told apart by lane only where the two lanes' copies differ (``ReadLaneTest``).
+Counter reads are checked as the sum of both banks, because the split between the banks follows cycle
+parity. Their last-hit times are checked against a window of the lane latency after the last hit
+(``CounterReadTimeTest``), because the specification gives no exact cycle.
+
+Counter wrap, the saturation of the flow counters, ``ELOG_COUNT`` and the dropped count of the error
+log are reached by planting values near their limits through the memory models and the counter
+registers, not by traffic.
+
+Run time
+--------
+
+Every target of ``.ci/run`` shares one make job server. The Verilator builds compile through ccache, a
+mutant row stops at its first killing test, cocotb's paths are found once per run, and the mutant target
+takes the baselines of the suites that its rows name whole from ``make test`` in the same call.
+``make coverage`` leaves out ``overflow_full``, and ``StampWrapTest`` starts its token stamps near
+65,536 instead of issuing 65,600 writes. The CI run still misses its time, because the soak suite and
+five top-level tests came in beside these savings. ``make coverage`` and ``make test`` take most of the
+CPU, and the last coverage jobs to end are ``stats_top`` and ``write_errors``, each run whole.
+
+Most of that CPU cannot be cut in the testbench. Both simulators spend 82 to 85 % of a top-level test
+in the design and 10 to 15 % in Python, and a top-level test costs about as much CPU on the Verilator
+build as on the default simulator (31 s and 26 s for ``LeafDoubleErrorTest``), so ``make coverage``
+repeats the cost of ``make test`` on top of its builds. The reduced top's Verilator build took 1,404 s of
+CPU from an empty cache. At ``-O0`` it compiled in 600 s in place of 1,321 s, but the test ran 3.3
+times slower, so the builds stay at ``-O1``.
+
+Three changes would cut the run further. The Verilator builds could make public only the signals that
+the testbench reaches, in place of ``--public-flat-rw``, since 54 % of the Verilator run above is spent
+in the model's input-combinational region. The long suites could be split into parts as the top-level
+tests are. ``make coverage`` could leave out the top-level suites that add no line, branch or cover bin
+to the others, measured on the merged data of a full run.
