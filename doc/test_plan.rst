@@ -2240,10 +2240,13 @@ registers, not by traffic.
 Run time
 --------
 
-Every target of ``.ci/run`` shares one make job server. The Verilator builds compile through ccache, a
-mutant row stops at its first killing test, cocotb's paths are found once per run, and the mutant target
-takes the baselines of the suites that its rows name whole from ``make test`` in the same call.
-``make coverage`` leaves out ``overflow_full``, and ``StampWrapTest`` starts its token stamps near
+``.ci/run`` runs its six targets side by side, and they share one make job server of ``TEST_JOBS``
+slots, from which the C++ compiles of the Verilator builds and the mutant runs also take theirs. Each
+job prints its wall time and the CPU time of its processes when it ends, and each target prints the
+same for all of its jobs on a line that begins with ``time:``. The Verilator builds compile through
+ccache, a mutant row stops at its first killing test, cocotb's paths are found once per run, and the
+mutant target takes the baselines of the suites that its rows name whole from ``make test`` in the same
+call. ``make coverage`` leaves out ``overflow_full``, and ``StampWrapTest`` starts its token stamps near
 65,536 instead of issuing 65,600 writes. The CI run still misses its time, because the soak suite and
 five top-level tests came in beside these savings. ``make coverage`` and ``make test`` take most of the
 CPU, and the last coverage jobs to end are ``stats_top`` and ``write_errors``, each run whole.
