@@ -74,7 +74,7 @@ count unless given) sets the jobs that the targets of one call share. Outside CI
 Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` lays out the reduced
 top unit by unit (the units of `pnr/units.mk`) from one `pnr/config.mk` and one `syn/ery_pce.sdc`, as
 described in `tools/README.rst` under Layout. `make pnr-equiv` proves each routed netlist equal to its
-RTL, and `make gls` runs the synthesized netlist from unknown values.
+RTL, and `make gls` runs one top-level test and a reset check on the synthesized netlist from X.
 
 ## Configurations
 
