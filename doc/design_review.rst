@@ -509,3 +509,30 @@ specification's reset rules and by the tests named in the row. It was not given 
        ``MidTrafficResetTest``, ``FirstCycleAccessTest``, the unit layouts of ``make pnr`` and the reset
        check of ``make gls`` (``gls-reset``). Both ran on the per-unit reset copies before the merger's and
        the scrubber's data registers lost their reset, and the README lists what they left open
+
+Review of release 1.0
+---------------------
+
+A reading of the release's admission logic and tests found the fault below. It was checked against the
+specification's key bound by the tests named in the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 49
+     - A scrub request takes a maintenance opportunity and is then served in a free slot, so its reserved
+       slot comes up empty while a batch waits for credit. The empty slot earned a token credit although
+       the tick's credit had already paid for it, so one tick gave two slots that were not keys. With
+       batches waiting and scrub requests that come and go, a window of 6,000 cycles held 5,131 keys
+       against the bound of 5,233.
+     - medium
+     - A slot reserved for maintenance earns no token credit when it stays empty. The specification now
+       says so beside the credit rules.
+     - ``withdrawn_reservations_keep_key_share``, ``random_updates_keep_key_share`` and
+       ``sustained_key_rate`` (``admit``), ``MaintenanceProgressTest`` (``protect``)
