@@ -15,7 +15,8 @@ module ery_err_log #(
 );
 
   localparam int unsigned DEPTH = 16;
-  localparam int unsigned INDEX_W = 4;
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned HELD_W = $clog2(DEPTH + 1);
   localparam int unsigned WEIGHT_W = $clog2(PORTS + 1);
   localparam int unsigned COUNT_W = 16;
 
@@ -28,7 +29,7 @@ module ery_err_log #(
   logic      [   DEPTH-1:0] entry_valid_q;
   index_t                   head_q;
   index_t                   tail_q;
-  logic      [         4:0] held_q;
+  logic      [  HELD_W-1:0] held_q;
   logic      [   DEPTH-1:0] head_onehot;
   logic      [   DEPTH-1:0] leaving;
 
@@ -60,7 +61,7 @@ module ery_err_log #(
   logic      [WEIGHT_W-1:0] rank              [PORTS];
   logic      [   PORTS-1:0] stored;
   index_t                   slot_index        [PORTS];
-  logic      [         4:0] space;
+  logic      [  HELD_W-1:0] space;
   logic      [WEIGHT_W-1:0] stored_total;
   logic      [WEIGHT_W-1:0] drop_total;
   logic      [   DEPTH-1:0] allocate;
@@ -75,7 +76,7 @@ module ery_err_log #(
   logic                     irq_q;
   logic                     pop_q;
   logic                     popped_q;
-  logic      [         4:0] shown_q;
+  logic      [  HELD_W-1:0] shown_q;
 
   if (PORTS < 1 || LANES > 2) begin : g_bad_config
     $error("ery_err_log: %0d event ports or %0d lanes outside the supported range", PORTS, LANES);
@@ -159,14 +160,14 @@ module ery_err_log #(
     end
   end
 
-  assign space = 5'(DEPTH) - held_q;
+  assign space = HELD_W'(DEPTH) - held_q;
 
   always_comb begin
     stored_total = '0;
     drop_total   = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
       rank[port] = stored_total;
-      stored[port] = fresh[port] && (5'(rank[port]) < space);
+      stored[port] = fresh[port] && (HELD_W'(rank[port]) < space);
       slot_index[port] = tail_q + index_t'(rank[port]);
       if (fresh[port]) begin
         stored_total = stored_total + 1'b1;
@@ -213,7 +214,7 @@ module ery_err_log #(
       popped_q <= 1'b0;
     end else begin
       shown_q  <= held_q;
-      pop_q    <= pop && (shown_q > 5'(pop_q) + 5'(popped_q));
+      pop_q    <= pop && (shown_q > HELD_W'(pop_q) + HELD_W'(popped_q));
       popped_q <= pop_q;
     end
   end
@@ -229,7 +230,7 @@ module ery_err_log #(
       upd_stored_q <= stored | (merges & ~merged_leaving);
       entry_valid_q <= (entry_valid_q & ~leaving) | allocate;
       tail_q <= tail_q + index_t'(stored_count(stored));
-      held_q <= held_q + 5'(stored_count(stored)) - 5'(pop_q);
+      held_q <= held_q + HELD_W'(stored_count(stored)) - HELD_W'(pop_q);
       if (pop_q) begin
         head_q <= head_q + 1'b1;
       end
@@ -324,7 +325,7 @@ module ery_err_log #(
   assert property (@(posedge clk) disable iff (!rst_n) !same_cycle_repeat);
 
   held_within_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q <= 5'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= HELD_W'(DEPTH));
 
   pop_of_held_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pop_q |-> held_q != '0);
