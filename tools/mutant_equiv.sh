@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-w SECONDS] [-j THREADS] [-M GB] ORIGINAL_TREE MUTANT_TREE OUT_DIR
+# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-b INSTANCE] [-w SECONDS] [-j THREADS] [-M GB] ORIGINAL_TREE MUTANT_TREE OUT_DIR
 # without -t the top is ery_leaf_stage_tb at SIZE=1 TREE=1 with its unit wrapper
 # a refused mutant exits 3 and a refused reference 4, as the checker does for its own inputs
+# -b moves the cells of the top's reset synchronizer INSTANCE into a box and proves the rest from reset with
+# the unchanged tree's pnr_equiv.sh, as the top's layout is proved, and then the box alone against ery_rst_sync
 set -euo pipefail
 
 top=
@@ -9,16 +11,18 @@ params=()
 sources=()
 reset=
 control_rule=on
+sync=
 budget=600
 threads=$(nproc)
 memory=
-while getopts "t:G:s:r:cw:j:M:" option; do
+while getopts "t:G:s:r:cb:w:j:M:" option; do
   case $option in
     t) top=$OPTARG ;;
     G) params+=("$OPTARG") ;;
     s) sources+=("$OPTARG") ;;
     r) reset=$OPTARG ;;
     c) control_rule=off ;;
+    b) sync=$OPTARG ;;
     w) budget=$OPTARG ;;
     j) threads=$OPTARG ;;
     M) memory=$OPTARG ;;
@@ -31,6 +35,10 @@ if [ -z "$top" ]; then
   top=ery_leaf_stage_tb
   [ ${#params[@]} -gt 0 ] || params=(SIZE=1 TREE=1)
   [ ${#sources[@]} -gt 0 ] || sources=(dv/unit/ery_leaf_stage_tb.sv)
+fi
+if [ -n "$sync" ]; then
+  [ -n "$reset" ] && [ ${#sources[@]} -eq 0 ] && [ $control_rule = on ] \
+    || { echo "mutant_equiv: -b needs -r, and takes neither -s nor -c"; exit 4; }
 fi
 orig=$(realpath "$1")
 mut=$(realpath "$2")
@@ -65,6 +73,21 @@ gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; d
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
   "${power_up[@]}" --threads "$threads" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
   || { tail -20 synth.log; echo "mutant_equiv: synthesis refused the mutant, see $out/synth.log"; exit 3; }
+
+if [ -n "$sync" ]; then
+  export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+  python3 "$orig/pnr/box_netlist.py" in/net.v "$top" "$sync" ery_rst_sync_routed boxed.v sync.v \
+    --ports clk rst_n_in copy_q rst_n_out \
+    || { echo "mutant_equiv: no box for $sync in the mutant"; exit 3; }
+  box_options=()
+  for param in "${params[@]}"; do box_options+=(-G "$param"); done
+  "$orig/tools/pnr_equiv.sh" "${box_options[@]}" -b ery_rst_sync -a -r "$reset" -w "$budget" -j "$threads" \
+    ${memory:+-M "$memory"} "$top" boxed.v in/st boxed
+  copies=$(sed -n 's/^ *output \[\([0-9]*\):0\] rst_n_out;/\1/p' sync.v)
+  "$orig/tools/pnr_equiv.sh" -G COPIES=$((copies + 1)) -n ery_rst_sync_routed -r rst_n_in -w "$budget" \
+    -j "$threads" ${memory:+-M "$memory"} ery_rst_sync sync.v - sync
+  exit
+fi
 
 # job
 {
