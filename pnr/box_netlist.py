@@ -181,17 +181,25 @@ def main():
             print(f"box_netlist: {name} reads {sorted(read)[0]} inside the box", file=sys.stderr)
             return 1
 
+    # a clock or clear net that already has its port's name, as in a netlist straight from synthesis, is the
+    # port itself, because an assign of a net to itself gives it a second driver
+    joined = [(net, port) for net, port in ((clock, clock_port), (clear, clear_port)) if net != port]
+    clash = ({net for net, _ in joined} | inside) & {clock_port, clear_port, output_port}
+    if clash:
+        print(f"box_netlist: the net {sorted(clash)[0]} has the name of another port of the box", file=sys.stderr)
+        return 1
+
     width = len(outputs)
     body = [f"module {args.box} ({clock_port}, {clear_port}, {output_port});\n",
             f"  input {clock_port};\n", f"  input {clear_port};\n", f"  output [{width - 1}:0] {output_port};\n"]
+    body += [f"  wire {spaced(net)};\n" for net, _ in joined]
     body += [f"  wire {spaced(net)};\n" for net in sorted(inside)]
     body += [f"  assign {output_port}[{bit}] = {spaced(net)};\n" for bit, net in sorted(outputs.items())]
-    body += [f"  assign {spaced(net)} = {port};\n" for net, port in ((clock, clock_port), (clear, clear_port))]
+    body += [f"  assign {spaced(net)} = {port};\n" for net, port in joined]
     for index in chosen:
         first, last, *_ = cells[index]
         body += lines[first:last + 1]
     body.append("endmodule\n")
-    body[4:4] = [f"  wire {spaced(clock)};\n", f"  wire {spaced(clear)};\n"]
 
     vector = ", ".join(spaced(outputs[bit]) for bit in reversed(range(width)))
     connections = ",\n".join([f"    .{clock_port}({spaced(clock)})", f"    .{clear_port}({spaced(clear)})",
