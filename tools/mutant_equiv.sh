@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-b INSTANCE] [-w SECONDS] [-j THREADS] [-M GB] ORIGINAL_TREE MUTANT_TREE OUT_DIR
+# usage: tools/mutant_equiv.sh [-t TOP] [-G NAME=VALUE].. [-s SOURCE].. [-r RESET] [-c] [-b] [-w SECONDS] [-j THREADS] [-M GB] ORIGINAL_TREE MUTANT_TREE OUT_DIR
 # without -t the top is ery_leaf_stage_tb at SIZE=1 TREE=1 with its unit wrapper
 # a refused mutant exits 3 and a refused reference 4, as the checker does for its own inputs
-# -b moves the cells of the top's reset synchronizer INSTANCE into a box and proves the rest from reset with
-# the unchanged tree's pnr_equiv.sh, as the top's layout is proved, and then the box alone against ery_rst_sync
+# -b keeps ery_rst_sync a box in the mutant and the reference and proves the rest from reset with the unchanged
+# tree's pnr_equiv.sh, as the top's layout is proved, and then each box's own synthesis alone against ery_rst_sync
 set -euo pipefail
 
 top=
@@ -11,18 +11,18 @@ params=()
 sources=()
 reset=
 control_rule=on
-sync=
+sync=false
 budget=600
 threads=$(nproc)
 memory=
-while getopts "t:G:s:r:cb:w:j:M:" option; do
+while getopts "t:G:s:r:cbw:j:M:" option; do
   case $option in
     t) top=$OPTARG ;;
     G) params+=("$OPTARG") ;;
     s) sources+=("$OPTARG") ;;
     r) reset=$OPTARG ;;
     c) control_rule=off ;;
-    b) sync=$OPTARG ;;
+    b) sync=true ;;
     w) budget=$OPTARG ;;
     j) threads=$OPTARG ;;
     M) memory=$OPTARG ;;
@@ -36,7 +36,7 @@ if [ -z "$top" ]; then
   [ ${#params[@]} -gt 0 ] || params=(SIZE=1 TREE=1)
   [ ${#sources[@]} -gt 0 ] || sources=(dv/unit/ery_leaf_stage_tb.sv)
 fi
-if [ -n "$sync" ]; then
+if $sync; then
   [ -n "$reset" ] && [ ${#sources[@]} -eq 0 ] && [ $control_rule = on ] \
     || { echo "mutant_equiv: -b needs -r, and takes neither -s nor -c"; exit 4; }
 fi
@@ -69,23 +69,33 @@ gatesyn ref --top $top $param_options $(for l in $macros; do echo --lib $l; done
 # reference leaves it free there
 power_up=()
 [ -z "$reset" ] || power_up=(--reset "$reset" --keep-power-up)
+# boxes by parameters take the names that the reference gives them, which the stages must match
+! $sync || power_up+=(--blackbox ery_rst_sync --boxes-by-parameters)
 gatesyn --top $top $param_options $(for l in $cells $macros; do echo --lib $l; done) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
   "${power_up[@]}" --threads "$threads" --stages in/st -o in/net.v $(files "$mut") > synth.log 2>&1 \
   || { tail -20 synth.log; echo "mutant_equiv: synthesis refused the mutant, see $out/synth.log"; exit 3; }
 
-if [ -n "$sync" ]; then
+if $sync; then
   export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
-  python3 "$orig/pnr/box_netlist.py" in/net.v "$top" "$sync" ery_rst_sync_routed boxed.v sync.v \
-    --ports clk rst_n_in copy_q rst_n_out \
-    || { echo "mutant_equiv: no box for $sync in the mutant"; exit 3; }
   box_options=()
   for param in "${params[@]}"; do box_options+=(-G "$param"); done
   "$orig/tools/pnr_equiv.sh" "${box_options[@]}" -b ery_rst_sync -a -r "$reset" -w "$budget" -j "$threads" \
-    ${memory:+-M "$memory"} "$top" boxed.v in/st boxed
-  copies=$(sed -n 's/^ *output \[\([0-9]*\):0\] rst_n_out;/\1/p' sync.v)
-  "$orig/tools/pnr_equiv.sh" -G COPIES=$((copies + 1)) -n ery_rst_sync_routed -r rst_n_in -w "$budget" \
-    -j "$threads" ${memory:+-M "$memory"} ery_rst_sync sync.v - sync
+    ${memory:+-M "$memory"} "$top" in/net.v in/st boxed
+
+  # each box type, as its comment in the reference names it
+  sed -n 's|^// \(ery_rst_sync__[0-9a-f]*\): ery_rst_sync #(\.COPIES(32.h\([0-9a-f]*\)))$|\1 \2|p' \
+    boxed/in/ref.v.boxes > boxes.txt
+  [ -s boxes.txt ] || { echo "mutant_equiv: no ery_rst_sync box in the reference"; exit 4; }
+  while read -r box copies; do
+    copies=$((16#$copies))
+    gatesyn --top ery_rst_sync -G COPIES=$copies $(for l in $cells $macros; do echo --lib $l; done) \
+      --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' --same-polarity \
+      --reset rst_n_in --keep-power-up --threads "$threads" -o "$box.v" $(files "$mut") > "$box.log" 2>&1 \
+      || { tail -20 "$box.log"; echo "mutant_equiv: synthesis refused $box, see $out/$box.log"; exit 3; }
+    "$orig/tools/pnr_equiv.sh" -G COPIES=$copies -r rst_n_in -w "$budget" -j "$threads" ${memory:+-M "$memory"} \
+      ery_rst_sync "$box.v" - "$box" < /dev/null
+  done < boxes.txt
   exit
 fi
 
