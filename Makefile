@@ -13,13 +13,18 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(TEST_JOBS)
 endif
 
-# wall and CPU seconds of what the recipe line has run since $$start; the CPU time is that of every
-# finished child, sub-makes and their jobs included
-define took
+# CPU seconds of every finished child of the recipe line, sub-makes and their jobs included, into the shell
+# variable cpu; times must run in the recipe's own shell, because a subshell starts from zero
+define cpu_seconds
 times > $${TMPDIR:-/tmp}/ery-times.$$$$; \
-awk -v label="$(1)" -v wall=$$(( $$(date +%s) - start )) 'END { split($$1, user, "m"); split($$2, kernel, "m"); \
-  printf "%s %d s, %.0f s of CPU\n", label, wall, user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' \
-  $${TMPDIR:-/tmp}/ery-times.$$$$; rm -f $${TMPDIR:-/tmp}/ery-times.$$$$
+cpu=$$(awk 'END { split($$1, user, "m"); split($$2, kernel, "m"); \
+  printf "%.0f", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' $${TMPDIR:-/tmp}/ery-times.$$$$); \
+rm -f $${TMPDIR:-/tmp}/ery-times.$$$$
+endef
+
+# wall and CPU seconds of what the recipe line has run since $$start, and $(2) more CPU seconds if given
+define took
+$(cpu_seconds); echo "$(1) $$(( $$(date +%s) - start )) s, $$(( cpu $(if $(2),+ $(2)) )) s of CPU"
 endef
 
 # shipped builds: full size (0) and the reduced simulation and layout size (1)
@@ -45,7 +50,7 @@ SLANG_WAIVERS := rtl/ery_pce.slang
 .PHONY: help lint elab test mutants model synth clean filelist
 
 help:
-	@echo "targets: lint elab test coverage formal mutants model synth pnr pnr-equiv gls clean"
+	@echo "targets: lint elab test coverage formal mutants release-top model synth pnr pnr-equiv gls clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator

@@ -3,7 +3,7 @@
 # together, and the reduced top runs the same RTL at smaller parameters
 # overflow_full is left out too: its model took 877 s of CPU to build and 62 s to run, and it has no line
 # or branch point that the overflow suite lacks or leaves unhit, so the figures are the same without it
-COVERAGE_SKIPPED := top_full regs_full overflow_full
+COVERAGE_SKIPPED := $(FULL_SIZE_TOP_SUITES) overflow_full
 COVERAGE_SUITES ?= $(filter-out $(COVERAGE_SKIPPED),$(SUITES))
 COVERAGE_LINE_MIN ?= 90
 COVERAGE_BRANCH_MIN ?= 90
@@ -55,23 +55,38 @@ cd $(2) && rm -f coverage.dat cover_points.yml && env $(call cocotb_env,$(1),$(2
   echo $$? > rc
 endef
 
-COVERAGE_RUNS := $(addprefix coverage-,$(COVERAGE_SUITES))
+# Given with test, coverage leaves the shared suites to it and waits for their data before the report.
+COVERAGE_FROM_TEST := $(if $(filter test,$(MAKECMDGOALS)),$(filter $(SHARED_SUITES),$(TESTS)))
+COVERAGE_RUNS := $(addprefix coverage-,$(sort $(COVERAGE_SUITES) $(SHARED_SUITES)))
+COVERAGE_TIMES := $(COVERAGE_DIR)/runs.times
 
-coverage: filelist
-	@rm -rf $(COVERAGE_DIR)
-	@start=$$(date +%s); $(MAKE) --no-print-directory $(COVERAGE_RUNS) \
+# The runs' start, CPU and exit code are kept for the report, whose time line counts them. A failed build
+# fails the report, so that the line is still printed.
+coverage-runs: filelist
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_TIMES)
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(addprefix coverage-,$(filter-out $(COVERAGE_FROM_TEST),$(COVERAGE_SUITES))); \
+	status=$$?; $(cpu_seconds); echo "$$start $$cpu $$status" > $(COVERAGE_TIMES)
+
+coverage: coverage-runs $(if $(COVERAGE_FROM_TEST),test)
+	@rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/holes.txt
+	@read start runs_cpu runs_status < $(COVERAGE_TIMES) || { echo "coverage: $(COVERAGE_TIMES) is missing"; exit 1; }; \
+	{ [ "$$runs_status" = 0 ] || { echo "coverage: a build or run failed"; false; }; } \
 	  && $(PYTHON) -m dv.coverage.report --runs $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
 	  --top-suites "$(foreach suite,$(COVERAGE_SUITES),$(if $(filter $(TOP),$($(suite)_TOPLEVEL)),$(suite)))" \
 	  --rtl "$(RTL_FILES)" --exclusions $(COVERAGE_EXCLUSIONS) --merge-tool $(VERILATOR_COVERAGE) \
 	  --line-min $(COVERAGE_LINE_MIN) --branch-min $(COVERAGE_BRANCH_MIN); status=$$?; \
-	$(call took,time: coverage); exit $$status
+	$(call took,time: coverage,$$runs_cpu); exit $$status
 
-$(foreach suite,$(SUITES),$(eval coverage-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop))
+$(foreach suite,$(ALL_SUITES),$(eval coverage-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop))
 $(if $(filter verilator,$(SIM)),$(foreach suite,$(ALL_SUITES),$(eval suite-$(suite): $(VERILATOR_BUILD_DIR)/$(call verilator_key,$(suite))/Vtop)))
 
+# a shared suite's run is also its test run
 $(COVERAGE_RUNS): coverage-%:
 	@mkdir -p $(COVERAGE_DIR)/$*
-	@echo "coverage: $* on Verilator"
-	@start=$$(date +%s); $(call verilator_run,$*,$(COVERAGE_DIR)/$*); $(call took,coverage: $* took)
+	@rm -f $(COVERAGE_DIR)/$*/results.xml $(COVERAGE_DIR)/$*/rc
+	@echo "$(if $(filter $*,$(SHARED_SUITES)),test and coverage,coverage): $* on Verilator"
+	@start=$$(date +%s); $(call verilator_run,$*,$(COVERAGE_DIR)/$*); \
+	$(call took,$(if $(filter $*,$(SHARED_SUITES)),test and coverage,coverage): $* took)
 
-.PHONY: coverage $(COVERAGE_RUNS)
+.PHONY: coverage coverage-runs $(COVERAGE_RUNS)

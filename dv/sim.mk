@@ -4,9 +4,11 @@ SEED ?= 1
 # toplevel, <name>_SOURCES of the testbench, and <name>_RANDOM_INIT, a module whose registers start from
 # random values
 
-# the top module's tests run as parts side by side, each a list of test classes, and the last part takes every
-# test that no other part names; the suite top runs them all in one process
-TOP_PARTS := top_1 top_2 top_3 top_4
+# a long suite runs as parts side by side, each a list of test classes, and the last part takes every test
+# that no other part names; the suite itself runs them all in one process
+PARTED_SUITES := top stats_top write_errors
+
+top_PARTS := top_1 top_2 top_3 top_4
 top_1_TESTS := StampWrapTest
 top_2_TESTS := RegisterResetTest RegisterAccessTest Table1Test RandomAclTest RandomFirewallTest RandomIpChainTest \
   UpdatesUnderTrafficTest
@@ -14,7 +16,13 @@ top_3_TESTS := ValidationTest ReadValidationTest OverflowPairTest ErrorResultsTe
   LeafSplitUnderTrafficTest LeafDoubleErrorTest FetchBusErrorTest ResetHandshakeTest BackpressureTest \
   MidTrafficResetTest SaturatedUpdatesTest
 
-SUITES := $(TOP_PARTS) top_full update protect stats_top regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover write_errors
+stats_top_PARTS := stats_top_1 stats_top_2
+stats_top_1_TESTS := SweepProgressTest
+
+write_errors_PARTS := write_errors_1 write_errors_2
+write_errors_1_TESTS := MixedWriteErrorTest
+
+SUITES := $(top_PARTS) top_full update protect $(stats_top_PARTS) regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover $(write_errors_PARTS)
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -25,10 +33,6 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 test_alternatives = $(subst $(space),|,$(strip $(1)))
-$(foreach part,$(TOP_PARTS),$(foreach item,MODULE TOPLEVEL PARAMS RANDOM_INIT,$(eval $(part)_$(item) := $(top_$(item)))))
-$(foreach part,$(filter-out $(lastword $(TOP_PARTS)),$(TOP_PARTS)),\
-  $(eval $(part)_FILTER := \.($(call test_alternatives,$($(part)_TESTS)))$$$$))
-$(lastword $(TOP_PARTS))_FILTER := ^(?!.*\.($(call test_alternatives,$(foreach part,$(TOP_PARTS),$($(part)_TESTS))))$$)
 
 top_full_MODULE := dv.tests.test_top_full
 top_full_TOPLEVEL := ery_pce_top
@@ -165,9 +169,17 @@ read_back_TOPLEVEL := ery_read_back_tb
 read_back_PARAMS := SIZE=1
 read_back_SOURCES := dv/unit/ery_read_back_tb.sv
 
-# concurrent forms of the proved properties, bound into every suite
+# parts of the long suites
+$(foreach suite,$(PARTED_SUITES),$(foreach part,$($(suite)_PARTS),\
+  $(foreach item,MODULE TOPLEVEL PARAMS RANDOM_INIT SOURCES,$(eval $(part)_$(item) := $($(suite)_$(item))))))
+$(foreach suite,$(PARTED_SUITES),\
+  $(foreach part,$(filter-out $(lastword $($(suite)_PARTS)),$($(suite)_PARTS)),\
+    $(eval $(part)_FILTER := \.($(call test_alternatives,$($(part)_TESTS)))$$$$))\
+  $(eval $(lastword $($(suite)_PARTS))_FILTER := ^(?!.*\.($(call test_alternatives,$(foreach part,$($(suite)_PARTS),$($(part)_TESTS))))$$$$)))
+
+# concurrent forms of the proved properties, bound into every suite and into the whole form of each parted one
 SVA_BINDS := $(sort $(wildcard dv/formal/*_sva.sv))
-$(foreach suite,$(SUITES),$(eval $(suite)_SOURCES += $(SVA_BINDS)))
+$(foreach suite,$(SUITES) $(PARTED_SUITES),$(eval $(suite)_SOURCES += $(SVA_BINDS)))
 
 TEST_FOLDERS := dv/tests dv/unit
 TESTS ?= $(SUITES)
@@ -199,9 +211,17 @@ ifeq ($(value sim_$(SIM)),)
 $(error SIM=$(SIM): no such simulator in tools/flow.mk or dv/sim.mk)
 endif
 
-# top stays a suite of its own for single runs and the mutant rows that name its tests
-ALL_SUITES := $(sort $(SUITES) top $(TESTS))
+# the parted suites stay suites of their own for single runs and the mutant rows that name their tests
+ALL_SUITES := $(sort $(SUITES) $(PARTED_SUITES) $(TESTS))
 SUITE_RUNS := $(addprefix suite-,$(ALL_SUITES))
+
+# The reduced top-level suites run once in make test, on the Verilator build with coverage on, and that run
+# gives both their results and their coverage (dv/coverage.mk). The full-size ones stay on $(SIM), because the
+# C++ compile of the full-size top's Verilator model did not finish in an hour.
+FULL_SIZE_TOP_SUITES := $(foreach suite,$(ALL_SUITES),$(if $(filter $(TOP),$($(suite)_TOPLEVEL)),$(if $(filter SIZE=0,$($(suite)_PARAMS)),$(suite))))
+SHARED_SUITES := $(filter-out $(FULL_SIZE_TOP_SUITES),$(foreach suite,$(ALL_SUITES),$(if $(filter $(TOP),$($(suite)_TOPLEVEL)),$(suite))))
+test_run = $(if $(filter $(1),$(SHARED_SUITES)),coverage-$(1),suite-$(1))
+test_folder = $(if $(filter $(1),$(SHARED_SUITES)),$(COVERAGE_DIR),$(SIM_DIR))/$(1)
 
 # the exit code is kept beside the results, because a simulator may exit 0 on a failed test or report a
 # failed assertion only in its exit code
@@ -213,28 +233,42 @@ test: filelist
 	  case " $(foreach suite,$(SUITES),$($(suite)_MODULE)) " in *" $$module "*) ;; \
 	    *) echo "test: $$file belongs to no suite in dv/sim.mk"; status=1;; esac; \
 	done; exit $$status
-	@for name in $(foreach part,$(TOP_PARTS),$($(part)_TESTS)); do \
-	  grep -q "^class $$name(" $(subst .,/,$(top_MODULE)).py || { echo "test: $$name is no test of $(top_MODULE)"; exit 1; }; \
-	done
-	@start=$$(date +%s); $(MAKE) --no-print-directory $(addprefix suite-,$(TESTS)) \
-	  && $(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(TESTS); status=$$?; \
+	@status=0; $(foreach suite,$(PARTED_SUITES),\
+	for name in $(foreach part,$($(suite)_PARTS),$($(part)_TESTS)); do \
+	  grep -qE "^class $$name[^A-Za-z0-9_]" $(subst .,/,$($(suite)_MODULE)).py || { echo "test: $$name is no test of $($(suite)_MODULE)"; status=1; }; \
+	done; \
+	for name in $$(echo $(foreach part,$($(suite)_PARTS),$($(part)_TESTS)) | tr ' ' '\n' | sort | uniq -d); do \
+	  echo "test: $$name is named by more than one part of $(suite)"; status=1; \
+	done;) exit $$status
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(foreach suite,$(TESTS),$(call test_run,$(suite))) \
+	  && $(PYTHON) -c "$$summarize_results" / $(foreach suite,$(TESTS),$(call test_folder,$(suite))); status=$$?; \
 	$(call took,time: test); exit $$status
+
+# the suites that make test runs on Verilator, here on $(SIM); run before a release
+RELEASE_TOP_SUITES := $(filter $(SHARED_SUITES),$(SUITES))
+
+release-top: filelist
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(addprefix suite-,$(RELEASE_TOP_SUITES)) \
+	  && $(PYTHON) -c "$$summarize_results" $(SIM_DIR) $(RELEASE_TOP_SUITES); status=$$?; \
+	$(call took,time: release-top); exit $$status
 
 $(SUITE_RUNS): suite-%:
 	@[ -n "$($*_MODULE)" ] && [ -n "$($*_TOPLEVEL)" ] || { echo "test: suite $* lacks a module or toplevel"; exit 1; }
 	@[ -f $(subst .,/,$($*_MODULE)).py ] || { echo "test: $(subst .,/,$($*_MODULE)).py is missing"; exit 1; }
 	@mkdir -p $(SIM_DIR)/$*
 	@rm -f $(SIM_DIR)/$*/results.xml $(SIM_DIR)/$*/rc
+	@echo "suite-$* on $(SIM)" > $(SIM_DIR)/$*/how
 	@echo "test: $* on $(SIM)"
 	@start=$$(date +%s); $(call sim_$(SIM),$*,$(SIM_DIR)/$*); $(call took,test: $* on $(SIM) took)
 
-.PHONY: $(SUITE_RUNS)
+.PHONY: release-top $(SUITE_RUNS)
 
 define summarize_results
 import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
+# a suite given as an absolute path stands for its own folder
 root = Path(sys.argv[1])
 passed = failed = skipped = 0
 for suite in sys.argv[2:]:
@@ -266,7 +300,7 @@ for suite in sys.argv[2:]:
         passed += good
         failed += len(bad)
     state = "FAIL " + "; ".join(problems) if problems else "ok"
-    print(f"test: {suite:24s} {len(cases):3d} tests  {state}  ({folder / 'sim.log'})")
+    print(f"test: {folder.name:24s} {len(cases):3d} tests  {state}  ({folder / 'sim.log'})")
 print(f"test: {passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
 sys.exit(1 if failed or not passed else 0)
 endef
