@@ -107,13 +107,15 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs
 
 # Given together with test, the mutants wait for it and take the baseline of a row that names a whole suite from
-# its results, because that run is the same as the one the row would repeat.
-MUTANT_REUSE := $(if $(filter test,$(MAKECMDGOALS)),$(SIM_DIR))
+# its results where test ran that suite through suite-% on $(SIM), as the row does. The suites that test runs on the
+# Verilator build get a baseline of their own, and run.py checks that a row ran the same way as its baseline.
+MUTANT_REUSE := $(if $(filter test,$(MAKECMDGOALS)),$(filter-out $(SHARED_SUITES),$(TESTS)))
 
 mutants: $(if $(MUTANT_REUSE),test)
 	@mkdir -p $(BUILD)/mutants
 	+@start=$$(date +%s); $(PYTHON) -m dv.mutants.run --suites $(MUTANT_SUITES) --build $(BUILD)/mutants \
-	  --jobs $(TEST_JOBS) --seed $(SEED) $(if $(MUTANT_REUSE),--reuse $(MUTANT_REUSE) --reuse-suites $(subst $(space),$(comma),$(strip $(TESTS)))) \
+	  --jobs $(TEST_JOBS) --seed $(SEED) \
+	  $(if $(MUTANT_REUSE),--reuse $(SIM_DIR) --reuse-suites $(subst $(space),$(comma),$(strip $(MUTANT_REUSE)))) \
 	  --results $(BUILD)/mutants/results.tsv; status=$$?; \
 	$(call took,time: mutants); exit $$status
 

@@ -94,9 +94,15 @@ def split_test(test):
     return suite, [name for name in names.split("+") if name]
 
 
+def read_how(folder):
+    """How make ran the suite in that folder (its rule and simulator), or None."""
+    how = folder / "how"
+    return how.read_text().strip() if how.exists() else None
+
+
 def suite_run(test, work, args, max_failures=0):
     """Run one suite, or the named tests of it, in the copy at `work`; returns (cases or None, exit code,
-    log text). With max_failures, the run stops once that many tests have failed."""
+    log text, how it ran). With max_failures, the run stops once that many tests have failed."""
     name, tests = split_test(test)
     command = ["make", "--no-print-directory", f"suite-{name}", f"SEED={args.seed}", "BUILD=build"]
     if args.sim:
@@ -113,12 +119,13 @@ def suite_run(test, work, args, max_failures=0):
                        timeout=args.timeout, check=False)
     folders = sorted((work / "tree" / "build" / "test").glob(f"*/{name}"))
     if not folders:
-        return None, None, ""
+        return None, None, "", None
     folder = folders[0]
     rc_file = folder / "rc"
     rc = rc_file.read_text().strip() if rc_file.exists() else None
     sim_log = folder / "sim.log"
-    return read_results(folder), rc, sim_log.read_text(errors="replace") if sim_log.exists() else ""
+    log = sim_log.read_text(errors="replace") if sim_log.exists() else ""
+    return read_results(folder), rc, log, read_how(folder)
 
 
 def prepare(work):
@@ -128,17 +135,20 @@ def prepare(work):
 
 
 def reused_run(name, args):
-    """(cases, rc, folder) of the whole suite's run by make test in the same make call, or None. A row that
-    names some tests of a suite runs them in another order and start state, so it never reuses one."""
+    """(cases, rc, folder, how) of the whole suite's run by make test in the same make call, or None. A row
+    that names some tests of a suite runs them in another order and start state, so it never reuses one.
+    The folder must hold a run of the suite's own rule, as a row runs it; each row's run is checked
+    against it once more."""
     suite, tests = split_test(name)
     if tests or not args.reuse or suite not in (args.reuse_suites or "").split(","):
         return None
     folder = Path(args.reuse) / suite
     rc_file = folder / "rc"
     cases = read_results(folder)
-    if not cases or not rc_file.exists():
+    how = read_how(folder)
+    if not cases or not rc_file.exists() or how != f"suite-{suite} on {folder.parent.name}":
         return None
-    return cases, rc_file.read_text().strip(), folder
+    return cases, rc_file.read_text().strip(), folder, how
 
 
 def baseline(name, args):
@@ -147,20 +157,20 @@ def baseline(name, args):
     work = Path(args.build) / f"baseline-{label}"
     reused = reused_run(name, args)
     if reused:
-        cases, rc, folder = reused
+        cases, rc, folder, how = reused
         source = f"from {folder}"
     else:
         with args.slots.slot():
             prepare(work)
-            cases, rc, _ = suite_run(name, work, args)
+            cases, rc, _, how = suite_run(name, work, args)
         source = "run"
     if not cases:
         raise SystemExit(f"baseline of suite {name} left no results; see {work / 'log.txt'}")
     passing = {test for test, failure in cases.items() if failure is None}
     failing = sorted(set(cases) - passing)
-    print(f"baseline  {name} ({source}): {len(passing)} tests pass, failing: {', '.join(failing) or 'none'}",
+    print(f"baseline  {name} ({source}, {how}): {len(passing)} tests pass, failing: {', '.join(failing) or 'none'}",
           flush=True)
-    return {"passing": passing, "failing": failing, "rc": rc}
+    return {"passing": passing, "failing": failing, "rc": rc, "how": how}
 
 
 def mutant(row, base, args):
@@ -178,7 +188,7 @@ def mutant(row, base, args):
         # a kill needs one failing test that passes without the fault, so the run stops at the first failure
         # past the baseline's own
         try:
-            cases, rc, sim_log = suite_run(row["test"], work, args, max_failures=len(base["failing"]) + 1)
+            cases, rc, sim_log, how = suite_run(row["test"], work, args, max_failures=len(base["failing"]) + 1)
         except subprocess.TimeoutExpired:
             return "timeout", f"{moved}no verdict within {args.timeout:.0f} s"
     if cases is None:
@@ -186,6 +196,8 @@ def mutant(row, base, args):
         if "cocotb.regression" not in sim_log:
             return "does not build", f"{moved}see {work / 'log.txt'}"
         return "no result", f"{moved}the simulator stopped without results; see {work / 'log.txt'}"
+    if how != base["how"]:
+        return "no result", f"{moved}the row ran as '{how}' and its baseline as '{base['how']}'"
     # the regression manager reports the tests left out after the stop as failed, and they count for nothing
     stopped = {test for test, failure in cases.items() if STOPPED in (failure or "")}
     failed = sorted(test for test in base["passing"] - stopped if cases.get(test, "missing") is not None)
@@ -264,9 +276,10 @@ def main(argv=None):
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=float, default=1800.0, help="wall-clock seconds per run, never a kill")
-    parser.add_argument("--reuse", help="test results of make test in the same make call, at the same seed and "
-                                        "simulator, taken as the baseline of a row that names a whole suite")
-    parser.add_argument("--reuse-suites", help="comma-separated suites that make test ran in that call")
+    parser.add_argument("--reuse", help="test results of make test's suite-<name> runs in the same make call, at "
+                                        "the same seed and simulator, taken as the baseline of a row that names "
+                                        "a whole suite")
+    parser.add_argument("--reuse-suites", help="comma-separated suites that make test ran there in that call")
     parser.add_argument("--prune", action="store_true",
                         help="drop rows that do not build or whose line is gone from the table")
     args = parser.parse_args(argv)
