@@ -16,11 +16,13 @@ top_3_TESTS := ValidationTest ReadValidationTest OverflowPairTest ErrorResultsTe
   LeafSplitUnderTrafficTest LeafDoubleErrorTest FetchBusErrorTest ResetHandshakeTest BackpressureTest \
   MidTrafficResetTest SaturatedUpdatesTest
 
-stats_top_PARTS := stats_top_1 stats_top_2
-stats_top_1_TESTS := SweepProgressTest
+stats_top_PARTS := stats_top_1 stats_top_2 stats_top_3
+stats_top_1_TESTS := FlushSweepTieTest FlushStallTest PrescalePhaseTest
+stats_top_2_TESTS := FlushHeldRecordTest FlushIssuedRecordTest SweepResetTest FlushPartialSweepTest \
+  CounterForwardDeepTest
 
 write_errors_PARTS := write_errors_1 write_errors_2
-write_errors_1_TESTS := MixedWriteErrorTest
+write_errors_1_TESTS := ExportWriteErrorTest MixedWriteErrorTest
 
 SUITES := $(top_PARTS) top_full update protect $(stats_top_PARTS) regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover $(write_errors_PARTS)
 
