@@ -45,14 +45,23 @@ Suites
 ------
 
 ``make test`` runs every suite of ``dv/sim.mk`` with assertions on and a fixed seed (``SEED``, 1 unless
-given). The tests of ``dv/tests/test_top.py`` run as the four suites ``top_1`` to ``top_4``, side by side.
-Each of the first three names its test classes in ``dv/sim.mk`` and the last takes every other test of
-the module, so a new test joins ``top_4``. The suite ``top`` runs the whole module in one process, for
-single runs and the mutant rows that name its tests.
+given). The unit suites and the full-size top-level suites run on the team's simulator. Each reduced
+top-level suite runs once on its Verilator build with line and branch coverage on, and that run gives both
+its test results and its coverage (see Code coverage). The full-size top-level suites (``top_full``,
+``regs_full``) are the exception, because the C++ compile of the full-size top's Verilator model did not
+finish in an hour. ``make release-top`` runs the reduced top-level suites on the team's simulator as well,
+before a release.
+
+The long suites run as parts side by side: ``top_1`` to ``top_4``, ``stats_top_1`` to ``stats_top_3``,
+and ``write_errors_1`` and ``write_errors_2``. Each part but the last names its test classes in
+``dv/sim.mk`` and the last takes every other test of the module, so a new test joins the last part. The
+parts are balanced by the tests' run times on Verilator. ``make test`` fails when a named class is not in
+the module or when two parts name the same class. The suites ``top``, ``stats_top`` and ``write_errors``
+run their whole module in one process, for single runs and the mutant rows that name their tests.
 
 The top-level suites start from a random initial state. ``dv/sim.mk`` sets ``<suite>_RANDOM_INIT`` to
-``ery_pce_top`` for every suite whose top level is ``ery_pce_top`` in the table below (the four
-parts of ``top`` take it over from ``top``), and the simulator
+``ery_pce_top`` for every suite whose top level is ``ery_pce_top`` in the table below (the parts
+take it over from their suite), and the simulator
 gives every register of the top a random value drawn from ``SEED``. The top is two-state in these runs, which means that a register missed by
 reset shows up as a wrong value and never as X. The testbench drives ``rst_n`` low before the first
 clock edge, so the asynchronous reset acts on that random state. The unit suites do not set a random
@@ -81,7 +90,7 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_protect.py``
-   * - ``stats_top``
+   * - ``stats_top_1`` to ``stats_top_3``, ``stats_top``
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_stats_top.py``
@@ -105,7 +114,7 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_cover.py``
-   * - ``write_errors``
+   * - ``write_errors_1``, ``write_errors_2``, ``write_errors``
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_write_errors.py``

@@ -107,10 +107,11 @@ This is the command that `.ci/run` runs.
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on the top at the full and reduced sizes |
 | `elab` | the synthesis front end on the whole design, which refuses latches, loops and undriven or multiply driven nets |
-| `test` | every cocotb suite of `dv/sim.mk` on the team's simulator, with the concurrent assertions and the bind files of `dv/formal` on. The tests of `dv/tests/test_top.py` run as four suites side by side (`top_1` to `top_4`), and `make test TESTS=top` runs them in one process |
-| `coverage` | the same suites again on Verilator with line and branch coverage of `rtl/`, all but the two full-size top-level suites (`top_full`, `regs_full`), whose Verilator model takes far longer to compile than every other run together, and `overflow_full`, which adds no line or branch to the `overflow` suite. It merges the data, prints the figures of each RTL file beside the total, writes the unhit lines and branches to `build/coverage/holes.txt`, and fails below 90 % of lines or of branches. It also merges the cover points of the top-level suites and fails on a bin that is neither hit nor excluded with a reason. The exclusions are in `dv/coverage/exclusions.tsv` |
+| `test` | every cocotb suite of `dv/sim.mk`, with the concurrent assertions and the bind files of `dv/formal` on. The unit suites and the full-size top-level suites (`top_full`, `regs_full`) run on the team's simulator, and each reduced top-level suite runs once on its Verilator build with coverage on, which gives both its results and its coverage. The full-size ones stay off Verilator because the C++ compile of their model did not finish in an hour. The long suites run as parts side by side (`top_1` to `top_4`, `stats_top_1` to `stats_top_3`, `write_errors_1` and `write_errors_2`), and `TESTS=top` runs one whole in one process |
+| `coverage` | line and branch coverage of `rtl/` on Verilator over every suite but `top_full`, `regs_full` and `overflow_full` (which adds no line or branch to `overflow`). Given with `test`, it takes the reduced top-level suites' data from their runs in `test` and runs only the unit suites itself. It fails below 90 % of lines or of branches, or on a cover point bin of the top-level suites that is neither hit nor excluded with a reason (`dv/coverage/exclusions.tsv`), and writes the unhit lines and branches to `build/coverage/holes.txt` |
 | `formal` | the SymbiYosys proofs of `dv/formal` at the formal size (`SIZE=2`), listed in `doc/test_plan.rst` |
-| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy of the repository, against the suites listed in the `Makefile`. A row's run is compared with a baseline run of its tests without the fault. Given in one call with `test`, the target waits for it and takes the baseline of a row that names a whole suite from the results of `make test`, which ran that suite the same way |
+| `mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` on the team's simulator, each on its own copy of the repository, against the suites listed in the `Makefile`, with a baseline run of the same tests without the fault. Given with `test`, it waits for it and takes the baseline of a row that names a whole suite from `test` where `test` ran that suite on the same simulator, and runs every other baseline in a copy |
+| `release-top` | the reduced top-level suites of `test` again, on the team's simulator, before a release and outside CI |
 
 `SIM=verilator` runs the `test` suites on Verilator, on the builds that `coverage` shares. Make runs
 `TEST_JOBS` jobs at once (the core count unless given, or `-j`), and the targets named in one call share
