@@ -29,13 +29,17 @@ COCOTB_VERILATOR_MAIN = $(eval COCOTB_VERILATOR_MAIN := $$(shell cocotb-config -
 VERILATOR_SIM_OPTIONS := --assert --timing -Wno-fatal --output-split-cfuncs 2000 --timescale 1ns/1ps \
   --coverage-line --output-groups 0 dv/coverage/coverage.vlt
 
+# only what the testbench reaches is public, because --public-flat-rw puts most of the model into the
+# input-combinational region that is evaluated on every VPI write
+VERILATOR_PUBLIC := dv/coverage/public.vlt
+
 # $(1) key, $(2) a suite of it; the C++ build is a sub-make, so that its compiles take slots of the job server
 define verilator_build_rule
-$(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) dv/coverage/coverage.vlt $(RTL_LIST)
+$(VERILATOR_BUILD_DIR)/$(1)/Vtop: $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) dv/coverage/coverage.vlt $(VERILATOR_PUBLIC) $(RTL_LIST)
 	@mkdir -p $(VERILATOR_BUILD_DIR)/$(1)
 	@echo "verilator: building $($(2)_TOPLEVEL) $($(2)_PARAMS), log in $(VERILATOR_BUILD_DIR)/$(1)/build.log"
 	@start=$$$$(date +%s); $(VERILATOR) -cc --exe \
-	  -Mdir $(VERILATOR_BUILD_DIR)/$(1) --top-module $($(2)_TOPLEVEL) --vpi --public-flat-rw --prefix Vtop -o Vtop \
+	  -Mdir $(VERILATOR_BUILD_DIR)/$(1) --top-module $($(2)_TOPLEVEL) --vpi $(VERILATOR_PUBLIC) --prefix Vtop -o Vtop \
 	  -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  $(VERILATOR_SIM_OPTIONS) $(addprefix -G,$($(2)_PARAMS)) $(if $($(2)_RANDOM_INIT),--x-initial unique) \
 	  $(MACRO_MODELS) $(RTL_FILES) $($(2)_SOURCES) $$(COCOTB_VERILATOR_MAIN) \
