@@ -135,7 +135,8 @@ public_flat_rd -module "ery_ram_sp" -var "COLS"
 public_flat_rw -module "ery_sim_ram_1p" -var "mem"
 public_flat_rw -module "ery_sim_ram_2p" -var "mem"
 
-// unit testbenches, whose own signals the unit tests drive
+// unit testbenches, whose own signals the unit tests drive; a genvar declared in a loop header would be
+// public too and turn its generate array into a plain scope, so the testbenches declare theirs apart
 public_flat_rw -module "ery_*_tb" -var "*"
 
 // one constant of the package keeps its scope, and with it the coverage points of its functions

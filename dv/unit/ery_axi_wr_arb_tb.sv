@@ -40,7 +40,11 @@ module ery_axi_wr_arb_tb #(
   ery_pkg::axi_w_t                w;
   logic                           unused_size;
 
-  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
+  // the genvar is declared outside the loop, because the Verilator build makes every signal of this
+  // module public, and a public genvar of the loop header turns the generate array into a plain scope
+  genvar client;
+
+  for (client = 0; client < CLIENTS; client++) begin : g_client
     assign client_aw[client] = '{
             id: IDS[client],
             addr: client_awaddr[64*client+:64],

@@ -19,7 +19,11 @@ module ery_ram_tb #(
   localparam int unsigned TWO_PORT_WIDTH[SHAPES_2P] = '{512, 450, 46, 64};
   localparam int unsigned TWO_PORT_DEPTH[SHAPES_2P] = '{128, 32, 32, 200};
 
-  for (genvar shape = 0; shape < SHAPES_SP; shape++) begin : g_sp
+  // the genvar is declared outside its loops, because the Verilator build makes every signal of this
+  // module public, and a public genvar of the loop header turns the generate array into a plain scope
+  genvar shape;
+
+  for (shape = 0; shape < SHAPES_SP; shape++) begin : g_sp
     localparam int unsigned WIDTH = SP_WIDTH[shape];
     localparam int unsigned DEPTH = SP_DEPTH[shape];
     localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
@@ -40,7 +44,7 @@ module ery_ram_tb #(
     );
   end
 
-  for (genvar shape = 0; shape < SHAPES_2P; shape++) begin : g_2p
+  for (shape = 0; shape < SHAPES_2P; shape++) begin : g_2p
     localparam int unsigned WIDTH = TWO_PORT_WIDTH[shape];
     localparam int unsigned DEPTH = TWO_PORT_DEPTH[shape];
     localparam int unsigned ADDR_W = ery_pkg::clog2_min1(DEPTH);
