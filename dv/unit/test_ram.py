@@ -70,16 +70,16 @@ def instances(block, macro, width, depth):
 async def macro_choice_and_tiling(dut):
     """Each wrapper above the flop limit is tiled from the macro that the selection rule picks."""
     for index, (width, depth) in enumerate(SINGLE_PORT):
-        block = dut.g_sp[index].u_ram
         if width * depth <= FLOP_MAX_BITS:
             continue
+        block = dut.g_sp[index].u_ram
         macro = single_port_choice(width, depth)
         tiles = instances(block, macro, width, depth)
         dut._log.info("single port %d x %d: %d tiles of %s", depth, width, len(tiles), macro[0])
     for index, (width, depth) in enumerate(TWO_PORT):
-        block = dut.g_2p[index].u_ram
         if width * depth <= FLOP_MAX_BITS:
             continue
+        block = dut.g_2p[index].u_ram
         macro = two_port_choice(width, depth)
         tiles = instances(block, macro, width, depth)
         dut._log.info("two port %d x %d: %d tiles of %s", depth, width, len(tiles), macro[0])
