@@ -26,8 +26,10 @@ COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $$(shell cocotb-config --lib-dir))$(CO
 COCOTB_VERILATOR_MAIN = $(eval COCOTB_VERILATOR_MAIN := $$(shell cocotb-config --share)/lib/verilator/verilator.cpp)$(COCOTB_VERILATOR_MAIN)
 
 # every build counts line and branch points, so the test runs on Verilator and coverage share it
+# The DFG passes are off: on the reduced top they took 238 s of Verilator's CPU and doubled the C++ to
+# compile (2,037 s against 864 s from an empty cache), for runs about 12 % faster.
 VERILATOR_SIM_OPTIONS := --assert --timing -Wno-fatal --output-split-cfuncs 2000 --timescale 1ns/1ps \
-  --coverage-line --output-groups 0 dv/coverage/coverage.vlt
+  --coverage-line --output-groups 0 -fno-dfg dv/coverage/coverage.vlt
 
 # only what the testbench reaches is public, because --public-flat-rw puts most of the model into the
 # input-combinational region that is evaluated on every VPI write
