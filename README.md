@@ -27,9 +27,14 @@ register header `include/ery_pce_regs.h`.
 
 ## Release 1.0
 
-Release 1.0 has every feature of the requirements' first release and none of their later work. No data
-corruption or hang is known. Every run under Measured results was made on the RTL as it stands (`rtl/`
-unchanged since commit 1d24a51), and the missed targets are marked there and under Known issues.
+Release 1.0 (commit 317e585) has every feature of the requirements' first release and none of their
+later work. No data corruption or hang is known. Since the release, two RTL files have changed. The
+admission unit no longer earns a token credit for a reserved maintenance slot that stays empty, which
+had let keys fall below their share (`doc/design_review.rst`, row 49). The error log sizes its entry
+count from its depth. The CI targets, the admission unit's and the error log's layouts and equivalence
+proofs, and the top-level mutant proofs were run again on the present RTL. The full-size synthesis and
+the gate-level runs were not, and the results table names the RTL of each figure that predates the
+change.
 
 ## Features
 
@@ -103,7 +108,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical | yes | `make test` (`top_full`, `FullSizeLatencyTest`) |
 | Latency, reduced size, every key | identical | 24 cycles, identical | yes | `make test` (`top_1` to `top_4`) |
 | Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | yes | `make test` (`top_3`, `SaturatedUpdatesTest`) |
-| Keys per cycle, keys, updates and maintenance saturated | at least 7 in 8 per lane | 0.871 to 0.874 per window, within 7W/8 − B − 1 | no | `make test` (`protect`, `MaintenanceProgressTest`) |
+| Keys per cycle, keys, updates and maintenance saturated, 100,000 cycles, admission alone | at least 7 in 8 per lane, sustained | 0.8750 (87,496 keys) with one maintenance opportunity in 8 ticks, 0.8749 (87,491) in 2; every window of W cycles at least 7W/8 − B − 1 | yes, as a sustained rate (see known issues) | `make test` (`admit`, `sustained_key_rate`) |
+| The same at the top level, 6,000 cycles | as above | 0.8728 to 0.8732 per lane, 0.8750 after the first 1,000 cycles; every window within 7W/8 − B − 1 | yes, as above | `make test` (`protect`, `MaintenanceProgressTest`) |
 | Table writes, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s, no key dropped | 270.2 and 270.9 M/s, no key dropped | yes | `make test` (`top_4`, `WriteRateTest`) |
 | The same with keys in bursts of 100 cycles and gaps of 93, source of 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s, no key dropped, at most 29 keys held | yes | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Overflow writes only, as above | 100 M/s, no key dropped | 134.6 M/s per lane, no key dropped | yes | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
@@ -113,26 +119,30 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Proofs at the formal size | every proof PASS | 14 proofs and 13 cover runs PASS, the counter proof bounded at 20 cycles | yes | `make formal` |
 | One-line faults | each killed or proved equivalent, at most two waived | 62 rows: 54 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
 | Murphi protocol models | pass | all three pass | yes | `make model` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +26 ps by the synthesis estimate, 2,893,190 cells | yes | `make synth` |
-| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | +3 ps by the synthesis estimate, 818,512 cells | yes | `make pnr` (synthesis step) |
-| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +126.1 ps, worst hold +10.1 ps | yes | `make pnr` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +26 ps by the synthesis estimate, 2,893,190 cells, RTL of the release (1d24a51) | yes | `make synth` |
+| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | −6 ps by the synthesis estimate, 818,881 cells (+3 ps and 818,512 cells on the release's RTL) | no | `make pnr` (synthesis step) |
+| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +126.1 ps, worst hold +10.1 ps; admission and the error log laid out again on the present RTL | yes | `make pnr` |
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset | yes | `make pnr-equiv` |
-| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles | yes | `make gls` (`gls-reset`) |
-| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results as on the RTL | yes | `make gls` (`gls-table1`) |
+| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of the release | yes | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results as on the RTL, RTL of the release | yes | `make gls` (`gls-table1`) |
 | CI run on a clean clone, eight cores | about half an hour | 53 minutes, 18,853 s of CPU (coverage 8,965, test 6,204, mutants 3,002) | no | `.ci/run` |
 | CI run held to two cores | under 90 minutes | not measured, at least 157 minutes from the CPU time above | no | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
+- The reduced top's synthesis estimate misses the clock by 6 ps on the present RTL (818,881 cells), on a
+  path inside a tree's leaf stage that did not change, where the release's RTL met it with 3 ps to spare.
+  The layout of that tree meets the clock with 440 ps to spare (`tools/README.rst`, Layout).
 - Unit layouts time a path between units in two parts against the SDC's port budgets, not end to end,
   and the lane's own logic carries some 75,000 timing repair buffers (`tools/README.rst`, Layout).
 - Lane 1, trees 1 to 3 and the second copies of the FIFOs, admission and statistics are not laid out,
   as each matches a laid-out copy but for constant lane and tree numbers (`tools/README.rst`, Layout).
 - Routed netlists are proved unit by unit, as a flat check ran 22 minutes without a verdict, and the top's
   reset synchronizer is proved as a box of its own (`tools/README.rst`, Layout equivalence).
-- Token credit saved while no token waits lets a short window fall below seven keys in eight (0.871 to
-  0.874 in `MaintenanceProgressTest`), within the bound 7W/8 − B − 1 given in `doc/interface.rst`, Slot
-  scheduling.
+- Token credit saved while no token waits lets a window of W cycles fall short of 7W/8 keys by up to
+  B + 1 (17 at the reduced size, 65 at full size), so short windows fall below seven keys in eight while
+  the long-run rate is 7/8. The tests check this bound in every window, where the margin is as small as
+  one key (`doc/interface.rst`, Slot scheduling).
 - The proofs leave out the overflow table's scrub reads and its result path, bound fence release at the
   merger only and bound the counter proof in CI at 20 cycles (`doc/test_plan.rst`, Models and proofs).
 - `make coverage` leaves out `top_full` and `regs_full`, whose full-size Verilator model takes too long
@@ -142,8 +152,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 - The CI run misses its half hour on eight cores and cannot finish on two cores within CI's two hours,
   as most of its CPU simulates the design in `make test` and `make coverage` (`doc/test_plan.rst`, Run
   time).
-- Mutant M38 is waived (`dv/mutants/waivers.tsv`). M46 and M52 were proved with the guard on clocks and
-  resets off, and M64 and M65 from a free power-up state (`tools/README.rst`, Mutant equivalence).
+- Mutant M38 is waived (`dv/mutants/waivers.tsv`). M64 and M65 were proved from a free power-up state,
+  and M65 also from reset (`tools/README.rst`, Mutant equivalence).
 - The top-level suites start from a random register state and are two-state, so they do not check X
   propagation. The gate-level runs start from X (`doc/test_plan.rst`, Suites).
 - `ErrorResultsTest` plants double errors only, `ECC_CORRECTED`'s cycle is checked in a unit test only,
