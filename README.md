@@ -104,7 +104,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Quantity | Target | Measured | Met | Make target |
 | --- | --- | --- | --- | --- |
 | Lint and elaboration, full and reduced sizes | clean | clean | yes | `make lint elab` |
-| Unit and top-level tests with assertions | every test passes | 250 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
+| Unit and top-level tests with assertions | every test passes | 253 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
+| Reduced top-level suites on the team's simulator | every test passes | 117 tests, all pass but `FlushRateTest` (expected failure); 904 s on six cores, 4,632 s of CPU | no | `make release-top` |
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical | yes | `make test` (`top_full`, `FullSizeLatencyTest`) |
 | Latency, reduced size, every key | identical | 24 cycles, identical | yes | `make test` (`top_1` to `top_4`) |
 | Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | yes | `make test` (`top_3`, `SaturatedUpdatesTest`) |
