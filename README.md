@@ -131,9 +131,10 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 
 ## Known issues
 
-- The reduced top's synthesis estimate misses the clock by 6 ps on the present RTL (818,881 cells), on a
-  path inside a tree's leaf stage that did not change, where the release's RTL met it with 3 ps to spare.
-  The layout of that tree meets the clock with 440 ps to spare (`tools/README.rst`, Layout).
+- The reduced top's synthesis estimate misses the clock by 6 ps on the present RTL (818,881 cells, the
+  same in runs on three and five threads), on a path inside a tree's leaf stage that did not change,
+  where the release's RTL met it with 3 ps to spare. The layout of that tree meets the clock with 440 ps
+  to spare (`tools/README.rst`, Layout).
 - Unit layouts time a path between units in two parts against the SDC's port budgets, not end to end,
   and the lane's own logic carries some 75,000 timing repair buffers (`tools/README.rst`, Layout).
 - Lane 1, trees 1 to 3 and the second copies of the FIFOs, admission and statistics are not laid out,
