@@ -32,9 +32,8 @@ later work. No data corruption or hang is known. Since the release, two RTL file
 admission unit no longer earns a token credit for a reserved maintenance slot that stays empty, which
 had let keys fall below their share (`doc/design_review.rst`, row 49). The error log sizes its entry
 count from its depth. The CI targets, the admission unit's and the error log's layouts and equivalence
-proofs, and the top-level mutant proofs were run again on the present RTL. The full-size synthesis and
-the gate-level runs were not, and the results table names the RTL of each figure that predates the
-change.
+proofs, the top-level mutant proofs and the full-size synthesis were run again on the present RTL. The
+gate-level runs were not, and the results table says so in their rows.
 
 ## Features
 
@@ -120,7 +119,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Proofs at the formal size | every proof PASS | 14 proofs and 13 cover runs PASS, the counter proof bounded at 20 cycles | yes | `make formal` |
 | One-line faults | each killed or proved equivalent, at most two waived | 62 rows: 54 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
 | Murphi protocol models | pass | all three pass | yes | `make model` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +26 ps by the synthesis estimate, 2,893,190 cells, RTL of the release (1d24a51) | yes | `make synth` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +35 ps by the synthesis estimate, 2,895,246 cells | yes | `make synth` |
 | Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | −6 ps by the synthesis estimate, 818,881 cells (+3 ps and 818,512 cells on the release's RTL) | no | `make pnr` (synthesis step) |
 | Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +126.1 ps, worst hold +10.1 ps; admission and the error log laid out again on the present RTL | yes | `make pnr` |
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset | yes | `make pnr-equiv` |
