@@ -2272,25 +2272,39 @@ Run time
 --------
 
 ``.ci/run`` runs its six targets side by side, and they share one make job server of ``TEST_JOBS``
-slots, from which the C++ compiles of the Verilator builds and the mutant runs also take theirs. Each
-job prints its wall time and the CPU time of its processes when it ends, and each target prints the
-same for all of its jobs on a line that begins with ``time:``. The Verilator builds compile through
-ccache, a mutant row stops at its first killing test, cocotb's paths are found once per run, and the
-mutant target takes the baselines of the suites that its rows name whole from ``make test`` in the same
-call. ``make coverage`` leaves out ``overflow_full``, and ``StampWrapTest`` starts its token stamps near
-65,536 instead of issuing 65,600 writes. The CI run still misses its time, because the soak suite and
-five top-level tests came in beside these savings. ``make coverage`` and ``make test`` take most of the
-CPU, and the last coverage jobs to end are ``stats_top`` and ``write_errors``, each run whole.
+slots (the core count), from which the C++ compiles of the Verilator builds and the mutant runs also take
+theirs. Each job prints its wall time and the CPU time of its processes when it ends, and each target
+prints the same for all of its jobs on a line that begins with ``time:``, so a regression in run time
+shows at once.
 
-Most of that CPU cannot be cut in the testbench. Both simulators spend 82 to 85 % of a top-level test
-in the design and 10 to 15 % in Python, and a top-level test costs about as much CPU on the Verilator
-build as on the default simulator (31 s and 26 s for ``LeafDoubleErrorTest``), so ``make coverage``
-repeats the cost of ``make test`` on top of its builds. The reduced top's Verilator build took 1,404 s of
-CPU from an empty cache. At ``-O0`` it compiled in 600 s in place of 1,321 s, but the test ran 3.3
-times slower, so the builds stay at ``-O1``.
+Each reduced top-level suite runs once, on the Verilator build with coverage on, and that run serves both
+``make test`` and ``make coverage``. The builds make public only the signals that the testbench reaches
+(``dv/coverage/public.vlt``), which cut a top-level run to between a third and a fifth of its CPU, and run
+without Verilator's DFG passes, which halved the reduced top's build from an empty cache. The long suites
+run as parts, the Verilator builds compile through ccache, a mutant row stops at its first killing test,
+and the mutant target takes the baselines of the unit suites that its rows name whole from ``make test``
+in the same call, where ``make test`` ran them on the same simulator as the rows. No test was shortened
+for run time.
 
-Three changes would cut the run further. The Verilator builds could make public only the signals that
-the testbench reaches, in place of ``--public-flat-rw``, since 54 % of the Verilator run above is spent
-in the model's input-combinational region. The long suites could be split into parts as the top-level
-tests are. ``make coverage`` could leave out the top-level suites that add no line, branch or cover bin
-to the others, measured on the merged data of a full run.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wall time
+     - CPU (s): lint, elab, formal, test, coverage, mutants
+     - Total CPU (s)
+   * - ``.ci/run`` held to two cores (``taskset -c 0,1``), clean clone, empty ``HOME``
+     - 68.9 minutes (4,123 s in make)
+     - 192, 15, 377, 4,268, 1,102, 1,958
+     - 7,912
+   * - ``.ci/run`` on eight cores, clean clone, empty ``HOME``
+     - 21.9 minutes (1,303 s in make)
+     - 211, 18, 426, 3,846, 1,333, 3,047
+     - 8,881
+
+Both runs passed, on the tree of commit ``b848fa2`` (two cores) and ``4cdc13a`` (eight cores), which
+differ in documents only. In the two-core run, ``make test`` spent 790 s of CPU on the reduced top's
+Verilator build from an empty cache, 693 s on the unit builds, 2,635 s on the reduced top-level suites
+on Verilator and 842 s on the suites on the team's simulator. Other jobs ran on the machine's other cores
+during that run, and the same top-level suites took 1,633 s in a run on six cores of an otherwise idle
+machine. The longest top-level jobs are ``overflow_top`` and ``regs``, the next candidates for parts.

@@ -125,8 +125,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset | yes | `make pnr-equiv` |
 | Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of the release | yes | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results as on the RTL, RTL of the release | yes | `make gls` (`gls-table1`) |
-| CI run on a clean clone, eight cores | about half an hour | 53 minutes, 18,853 s of CPU (coverage 8,965, test 6,204, mutants 3,002) | no | `.ci/run` |
-| CI run held to two cores | under 90 minutes | not measured, at least 157 minutes from the CPU time above | no | `taskset -c 0,1 .ci/run` |
+| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 21.9 minutes, 8,881 s of CPU (test 3,846, coverage 1,333, mutants 3,047, formal 426, lint 211, elab 18) | yes | `.ci/run` |
+| The same held to two cores | under 90 minutes | 68.9 minutes, 7,912 s of CPU (test 4,268, coverage 1,102, mutants 1,958, formal 377, lint 192, elab 15) | yes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
@@ -150,9 +150,9 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
   to compile, and `overflow_full`, which adds no point to `overflow` (`doc/test_plan.rst`, Code coverage).
 - Most of the 25 unhit lines and branches are function arms that Verilator never counts, and two are
   saturation arms of the scrubber's timers (`doc/test_plan.rst`, Code coverage).
-- The CI run misses its half hour on eight cores and cannot finish on two cores within CI's two hours,
-  as most of its CPU simulates the design in `make test` and `make coverage` (`doc/test_plan.rst`, Run
-  time).
+- In CI the reduced top-level suites run on Verilator only, and the full-size ones (`top_full`,
+  `regs_full`) on the team's simulator only. `make release-top` runs the reduced ones on the team's
+  simulator before a release (`doc/test_plan.rst`, Suites and Run time).
 - Mutant M38 is waived (`dv/mutants/waivers.tsv`). M64 and M65 were proved from a free power-up state,
   and M65 also from reset (`tools/README.rst`, Mutant equivalence).
 - The top-level suites start from a random register state and are two-state, so they do not check X
