@@ -134,6 +134,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
   same in runs on three and five threads), on a path inside a tree's leaf stage that did not change,
   where the release's RTL met it with 3 ps to spare. The layout of that tree meets the clock with 440 ps
   to spare (`tools/README.rst`, Layout).
+- The gate-level runs of `make gls` were made on the release's RTL, before the admission change, and
+  were not repeated.
 - Unit layouts time a path between units in two parts against the SDC's port budgets, not end to end,
   and the lane's own logic carries some 75,000 timing repair buffers (`tools/README.rst`, Layout).
 - Lane 1, trees 1 to 3 and the second copies of the FIFOs, admission and statistics are not laid out,
