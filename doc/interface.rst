@@ -90,8 +90,8 @@ Ports
      - lane 0 key
    * - ``s0_key_tuser``
      - in
-     - 30
-     - lane 0 frame length in bytes [29:16] and tag [15:0]
+     - 32
+     - lane 0 key profile [31:30], frame length in bytes [29:16] and tag [15:0]
    * - ``s1_key_*``
      - 
      - 
@@ -373,8 +373,65 @@ The key is the packed struct ``key_t`` on ``s*_key_tdata``. IPv4 addresses are c
      - 8
      - [7:0]
 
-``tuser`` carries the frame length in bytes (bits [29:16]), which only the byte counters use, and a tag
-(bits [15:0]), which is returned unchanged in the key's result.
+``tuser`` carries the key's profile (bits [31:30]), the frame length in bytes (bits [29:16]), which only
+the byte counters use, and a tag (bits [15:0]), which is returned unchanged in the key's result.
+
+Key profiles
+~~~~~~~~~~~~
+
+The profile says which header fields the host placed in the seven field containers of the key. Every rule
+slot and every overflow entry holds a profile too, and a rule hits only keys of its own profile, so
+megaflows of different profiles never overlap and one tree may hold several profiles. The block compares
+container bits and the profile, and gives no meaning to what the containers hold. The layouts below are
+the convention that the host's key builder and its tree builder share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Container
+     - Profile 0, IP
+     - Profile 1, Ethernet only
+     - Profile 2, tunnel outer
+   * - context (32)
+     - virtual port and tenant
+     - virtual port and tenant
+     - virtual port and tenant
+   * - source address (128)
+     - source address
+     - source MAC in bits [127:80]
+     - outer source address
+   * - destination address (128)
+     - destination address
+     - destination MAC in bits [127:80]
+     - outer destination address
+   * - source port (16)
+     - source port
+     - innermost EtherType
+     - VNI bits [23:8]
+   * - destination port (16)
+     - destination port
+     - outer VLAN tag
+     - outer UDP destination port
+   * - protocol (8)
+     - protocol
+     - inner VLAN tag bits [15:8]
+     - VNI bits [7:0]
+   * - traffic class (8)
+     - traffic class
+     - inner VLAN tag bits [7:0]
+     - outer traffic class
+
+Profile 3 has no layout of its own and is compared like the others. A field is placed in its container
+from the most significant bit down, and container bits that no field uses are zero in keys and outside
+the prefix of every rule. A VLAN tag is carried as {present, VID[11:0], PCP[2:0]}, so an untagged frame
+has a tag of zero and never matches a rule for a tag with VID 0, and a match on presence and VID with the
+priority open is one prefix of length 13. DEI and the tag protocol identifier are not carried, so a host
+that must tell 802.1Q and 802.1ad outer tags apart gives them different contexts. The EtherType is the
+innermost one, after the tags.
+
+A field split over two containers (the VNI, the inner tag) takes a prefix on each. A prefix of length L
+on a field of w1 + w2 bits, w1 of them in the first container, is a prefix of min(L, w1) on the first
+container and of max(0, L - w1) on the second.
 
 Result
 ~~~~~~
@@ -492,7 +549,7 @@ Trees and dimensions
 
 Each lane holds its own copy of every tree, of the overflow table and of the live mask. A tree has a root
 node in a register (level 0), one SRAM level per level 1 to ``levels``, and ``leaf_rows`` leaf rows of
-eight rule slots. Decision nodes compare one of 13 dimensions of at most 32 bits, zero-extended to 32
+eight rule slots. Decision nodes compare one of 14 dimensions of at most 32 bits, zero-extended to 32
 bits. A prefix on an address is exactly a product of ranges on its four words, so nothing is lost by
 splitting on words.
 
@@ -523,8 +580,11 @@ splitting on words.
    * - 12
      - traffic class
      - 8
+   * - 13
+     - key profile
+     - 2
 
-Codes 13 to 15 are invalid. The node and rule-slot contents follow the internal node and leaf node
+Codes 14 and 15 are invalid. The node and rule-slot contents follow the internal node and leaf node
 structures of *MegaTurbo: A Scalable FPGA-based Engine for MegaFlow Classifier in Open vSwitch*, section
 3.5, and the fixed-depth pipeline with bubbles follows its section 3.4.1.
 
@@ -568,7 +628,7 @@ all eight slots of its leaf row, and only those rows are checked for that key.
 Rule slot
 ~~~~~~~~~
 
-A rule slot is 393 data bits (``rule_t``) stored as a 403-bit codeword with 10 check bits.
+A rule slot is 395 data bits (``rule_t``) stored as a 405-bit codeword with 10 check bits.
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +636,9 @@ A rule slot is 393 data bits (``rule_t``) stored as a 403-bit codeword with 10 c
    * - Data bits
      - Field
      - Meaning
+   * - [394:393]
+     - profile
+     - key profile, compared exactly
    * - [392]
      - valid
      - slot holds a rule
@@ -619,13 +682,13 @@ A rule slot is 393 data bits (``rule_t``) stored as a 403-bit codeword with 10 c
 
 A field matches when its top ``len`` bits equal the top ``len`` bits of the same key field. A length of
 zero matches every key, and value bits below the prefix are ignored, so they need not be zero. A slot
-hits when it is valid and all seven fields match. Megaflows never overlap, so a correct table gives at
+hits when it is valid, its profile equals the key's and all seven fields match. Megaflows never overlap, so a correct table gives at
 most one flow index per key.
 
 Overflow entry
 ~~~~~~~~~~~~~~
 
-An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codeword with 11 check bits.
+An overflow entry is 691 data bits (``ovf_entry_t``) stored as a 702-bit codeword with 11 check bits.
 
 .. list-table::
    :header-rows: 1
@@ -633,6 +696,9 @@ An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codewor
    * - Data bits
      - Field
      - Meaning
+   * - [690:689]
+     - profile
+     - key profile, compared exactly
    * - [688]
      - valid
      - entry holds a rule
@@ -646,7 +712,8 @@ An overflow entry is 689 data bits (``ovf_entry_t``) stored as a 700-bit codewor
      - mask
      - ``key_t`` layout, 1 compares the bit
 
-An entry hits when it is valid and the key equals the value in every bit the mask selects. Every entry
+An entry hits when it is valid, its profile equals the key's and the key equals the value in every bit
+the mask selects. Every entry
 of the lane's overflow table, valid or not, is compared with every key and checked in full for every key.
 An entry also fails its check while a scrub has marked it bad (see `Scrubbing and the error log`_). The
 lookup compares the entry's bits as they are stored and never corrects them.
@@ -716,13 +783,13 @@ data.
      - 6
      - 56
    * - rule slot
-     - 393
+     - 395
      - 9
-     - 403
+     - 405
    * - overflow entry
-     - 689
+     - 691
      - 10
-     - 700
+     - 702
    * - counter
      - 129
      - 8
@@ -834,8 +901,11 @@ that a command does not use is reserved.
    * - dw3
      - [16]
      - valid
+   * - dw3
+     - [18:17]
+     - key profile
 
-dw0 [15:9], dw1 [31:28], dw2 [15:10] and [29:26], and dw3 [31:17] are always reserved.
+dw0 [15:9], dw1 [31:28], dw2 [15:10] and [29:26], and dw3 [31:19] are always reserved.
 
 .. list-table:: Opcodes and the fields they use
    :header-rows: 1
@@ -855,11 +925,11 @@ dw0 [15:9], dw1 [31:28], dw2 [15:10] and [29:26], and dw3 [31:17] are always res
      - dw4 threshold, dw5 [1:0] kind, [7:4] dim, [26:16] child
    * - 0x02
      - SLOT_WR
-     - common, tree, level (zero), row, slot, inject, flow, valid
+     - common, tree, level (zero), row, slot, inject, flow, valid, profile
      - bytes 16 to 57 value, bytes 58 to 62 lengths
    * - 0x03
      - OVF_WR
-     - common, row (entry), inject, flow, valid
+     - common, row (entry), inject, flow, valid, profile
      - bytes 16 to 57 value
    * - 0x04
      - OVF_MASK
@@ -887,12 +957,13 @@ dw0 [15:9], dw1 [31:28], dw2 [15:10] and [29:26], and dw3 [31:17] are always res
 A node write writes one node of one tree. Level 0 is the root register, whose only row is 0, and levels
 1 to ``levels`` are the SRAM levels. The node's data is {kind, dim, threshold, child} from the payload.
 
-A rule-slot write writes one slot of one leaf row. Its data is {valid, flow, value, lengths}. The value
+A rule-slot write writes one slot of one leaf row. Its data is {profile, valid, flow, value, lengths}. The value
 occupies bytes 16 to 57 little-endian (byte 16 bit 0 is key bit 0), and the lengths word bytes 58 to 62
 little-endian. A delete is a rule-slot write with valid clear, and its other fields can be zero.
 
 An overflow write takes two ring entries and makes one token. The first entry (OVF_WR) carries the entry
-number in the row field, the flow index, valid and the value. The entry after it in the ring is always
+number in the row field, the flow index, valid, the profile and the value, and the entry's data is
+{profile, valid, flow, value, mask}. The entry after it in the ring is always
 taken as its second half and must be an OVF_MASK, which carries the mask in bytes 16 to 57 and nothing
 else, its chain and command id included. The pair gets one completion, with the first entry's command id
 and opcode 0x03. The mask is a ``key_t`` image, 1 comparing the bit. The block checks the pair only once
@@ -986,7 +1057,7 @@ Error injection
 
 While ``CTRL.inject_en`` is set, a node, rule-slot or overflow write can flip one or two codeword bits
 after encoding, so that tests can plant errors. The inject count selects the flips. Positions number the
-codeword bits as in `SECDED code`_ and must be below the codeword width (56, 403 or 700). Positions that
+codeword bits as in `SECDED code`_ and must be below the codeword width (56, 405 or 702). Positions that
 the count does not select are ignored. Two equal positions cancel, and the row is written clean. The row
 is written as flipped in both lanes, and read-back returns it unchanged.
 
@@ -1036,8 +1107,9 @@ response completes with BUS_ERROR and its own command id and opcode.
      - slot ≥ 8 (cannot occur with eight slots)
    * - 0x07
      - BAD_NODE
-     - dim > 12 on a split node, nonzero dim or threshold on a LEAF or EMPTY node, nonzero child on an
-       EMPTY node, SPLIT_NODE at the last level, or a threshold above the width of its dimension
+     - dim > 13 on a split node, nonzero dim or threshold on a LEAF or EMPTY node, nonzero child on an
+       EMPTY node, SPLIT_NODE at the last level, or a threshold above the width of its dimension (above 3
+       for the profile)
    * - 0x08
      - BAD_CHILD
      - LEAF with child ≥ ``leaf_rows``, SPLIT_LEAF with child+1 ≥ ``leaf_rows``, SPLIT_NODE at level k

@@ -399,6 +399,8 @@
 #define ERY_PCE_CMD_DW3_FLOW_MASK          0x0000FFFFu
 #define ERY_PCE_CMD_DW3_VALID_SHIFT        16
 #define ERY_PCE_CMD_DW3_VALID_MASK         0x00010000u
+#define ERY_PCE_CMD_DW3_PROFILE_SHIFT      17
+#define ERY_PCE_CMD_DW3_PROFILE_MASK       0x00060000u
 
 /* payloads: node write dw4 and dw5, tree-map write dw4, read buffer dw4 and dw5 */
 #define ERY_PCE_NODE_DW5_KIND_SHIFT        0
@@ -411,12 +413,18 @@
 #define ERY_PCE_NODE_LEAF                  1u
 #define ERY_PCE_NODE_SPLIT_NODE            2u
 #define ERY_PCE_NODE_SPLIT_LEAF            3u
+#define ERY_PCE_NODE_DIM_PROFILE           13u
 #define ERY_PCE_MAP_DW4_LIVE_MASK          0x000001FFu
 #define ERY_PCE_READ_DW4_ADDR_MASK         0xFFFFFFC0u
 #define ERY_PCE_VALUE_OFFSET               16u
 #define ERY_PCE_VALUE_BYTES                42u
 #define ERY_PCE_LENGTHS_OFFSET             58u
 #define ERY_PCE_LENGTHS_BYTES              5u
+
+/* key profiles, key tuser bits 31:30, command dw3 bits 18:17 */
+#define ERY_PCE_PROFILE_IP                 0u
+#define ERY_PCE_PROFILE_ETH                1u
+#define ERY_PCE_PROFILE_TUNNEL             2u
 
 /* read levels and the read-back buffer */
 #define ERY_PCE_READ_LEVEL_LEAF            12u

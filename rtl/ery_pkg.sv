@@ -96,7 +96,9 @@ package ery_pkg;
   localparam int unsigned LEN_W = 14;
   localparam int unsigned TAG_W = 16;
   localparam int unsigned STAMP_W = 32;
-  localparam int unsigned NUM_DIMS = 13;
+  localparam int unsigned PROFILE_W = 2;
+  localparam int unsigned TUSER_W = PROFILE_W + LEN_W + TAG_W;
+  localparam int unsigned NUM_DIMS = 14;
   localparam int unsigned DIM_W = 4;
   localparam int unsigned THRESH_W = 32;
   localparam int unsigned CPL_TAG_W = 7;
@@ -188,10 +190,15 @@ package ery_pkg;
     DIM_SRC_PORT = 4'd9,
     DIM_DST_PORT = 4'd10,
     DIM_PROTO    = 4'd11,
-    DIM_TCLASS   = 4'd12
+    DIM_TCLASS   = 4'd12,
+    DIM_PROFILE  = 4'd13
   } dim_e;
 
-  function automatic logic [THRESH_W-1:0] key_dim(key_t key, logic [DIM_W-1:0] dim);
+  // largest threshold that a split on the profile may carry
+  localparam logic [THRESH_W-1:0] PROFILE_THRESH_MAX = THRESH_W'((1 << PROFILE_W) - 1);
+
+  function automatic logic [THRESH_W-1:0] key_dim(key_t key, logic [PROFILE_W-1:0] profile,
+                                                  logic [DIM_W-1:0] dim);
     unique case (dim)
       DIM_CONTEXT:  return key.ctx;
       DIM_SRC_W3:   return key.src_addr[127:96];
@@ -206,6 +213,7 @@ package ery_pkg;
       DIM_DST_PORT: return {16'd0, key.dst_port};
       DIM_PROTO:    return {24'd0, key.proto};
       DIM_TCLASS:   return {24'd0, key.tclass};
+      DIM_PROFILE:  return THRESH_W'(profile);
       default:      return '0;
     endcase
   endfunction
@@ -243,10 +251,11 @@ package ery_pkg;
   localparam int unsigned LENS_W = $bits(prefix_lens_t);
 
   typedef struct packed {
-    logic                    valid;
-    logic [FLOW_W-1:0] flow;
-    key_t                    value;
-    prefix_lens_t            lens;
+    logic [PROFILE_W-1:0] profile;
+    logic                 valid;
+    logic [FLOW_W-1:0]    flow;
+    key_t                 value;
+    prefix_lens_t         lens;
   } rule_t;
 
   localparam int unsigned RULE_W = $bits(rule_t);
@@ -255,10 +264,11 @@ package ery_pkg;
 
   // overflow entry
   typedef struct packed {
-    logic                    valid;
-    logic [FLOW_W-1:0] flow;
-    key_t                    value;
-    key_t                    mask;
+    logic [PROFILE_W-1:0] profile;
+    logic                 valid;
+    logic [FLOW_W-1:0]    flow;
+    key_t                 value;
+    key_t                 mask;
   } ovf_entry_t;
 
   localparam int unsigned OVF_W = $bits(ovf_entry_t);
@@ -325,10 +335,11 @@ package ery_pkg;
   } slot_kind_e;
 
   typedef struct packed {
-    key_t               key;
-    logic [LEN_W-1:0]   length;
-    logic [TAG_W-1:0]   tag;
-    logic [STAMP_W-1:0] stamp;
+    logic [PROFILE_W-1:0] profile;
+    key_t                 key;
+    logic [LEN_W-1:0]     length;
+    logic [TAG_W-1:0]     tag;
+    logic [STAMP_W-1:0]   stamp;
   } key_slot_t;
 
   localparam int unsigned KEY_SLOT_W = $bits(key_slot_t);
