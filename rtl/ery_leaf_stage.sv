@@ -8,14 +8,15 @@ module ery_leaf_stage #(
     parameter type scrub_check_t = ery_pkg::scrub_check_t,
     parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  slot_t         slot_i,
-    input  walk_t         walk_i,
-    input  ery_pkg::key_t key_i,
-    output tree_res_t     tree_res_o,
-    output scrub_check_t  scrub_check_o,
-    output read_capture_t read_capture_o
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  slot_t                                  slot_i,
+    input  walk_t                                  walk_i,
+    input  ery_pkg::key_t                          key_i,
+    input  logic          [ery_pkg::PROFILE_W-1:0] profile_i,
+    output tree_res_t                              tree_res_o,
+    output scrub_check_t                           scrub_check_o,
+    output read_capture_t                          read_capture_o
 );
 
   localparam int unsigned SLOTS = CFG.leaf_slots;
@@ -475,7 +476,8 @@ module ery_leaf_stage #(
     token.last,
     token.batch_len,
     walk_reduce_q.walking,
-    walk_reduce_q.at_leaf
+    walk_reduce_q.at_leaf,
+    profile_i
   };
 
 `ifndef SYNTHESIS

@@ -251,11 +251,11 @@ package ery_pkg;
   localparam int unsigned LENS_W = $bits(prefix_lens_t);
 
   typedef struct packed {
-    logic [PROFILE_W-1:0] profile;
-    logic                 valid;
-    logic [FLOW_W-1:0]    flow;
-    key_t                 value;
-    prefix_lens_t         lens;
+    logic [PROFILE_W-1:0]    profile;
+    logic                    valid;
+    logic [FLOW_W-1:0] flow;
+    key_t                    value;
+    prefix_lens_t            lens;
   } rule_t;
 
   localparam int unsigned RULE_W = $bits(rule_t);
@@ -264,11 +264,11 @@ package ery_pkg;
 
   // overflow entry
   typedef struct packed {
-    logic [PROFILE_W-1:0] profile;
-    logic                 valid;
-    logic [FLOW_W-1:0]    flow;
-    key_t                 value;
-    key_t                 mask;
+    logic [PROFILE_W-1:0]    profile;
+    logic                    valid;
+    logic [FLOW_W-1:0] flow;
+    key_t                    value;
+    key_t                    mask;
   } ovf_entry_t;
 
   localparam int unsigned OVF_W = $bits(ovf_entry_t);
@@ -314,7 +314,7 @@ package ery_pkg;
   localparam logic [LEVEL_W-1:0] READ_LEVEL_OVERFLOW = 4'd15;
 
   typedef struct packed {
-    logic              lane;
+    logic                    lane;
     logic [FLOW_W-1:0] flow;
   } read_arg_t;
 
@@ -424,12 +424,12 @@ package ery_pkg;
 
   // check of one tree stage in a scrub read, per rule slot (bit 0 alone for a node)
   typedef struct packed {
-    logic                      valid;
-    logic [LEAF_SLOTS_C-1:0]   single;
-    logic [LEAF_SLOTS_C-1:0]   uncorrectable;
-    logic                      fix;
-    logic [SLOT_W-1:0]         fix_slot;
-    logic [RULE_CW_W-1:0]      fix_codeword;
+    logic                    valid;
+    logic [LEAF_SLOTS_C-1:0] single;
+    logic [LEAF_SLOTS_C-1:0] uncorrectable;
+    logic                    fix;
+    logic [SLOT_W-1:0]       fix_slot;
+    logic [RULE_CW_W-1:0]    fix_codeword;
   } scrub_check_t;
 
   // overflow entry check of one scrub read, reported once the entry is corrected, marked or left
@@ -726,12 +726,12 @@ package ery_pkg;
 
   // statistics operation of one slot, from the merger
   typedef struct packed {
-    logic                 read;
-    logic [CPL_TAG_W-1:0] cpl_tag;
-    logic                 valid;
-    logic                 flush;
-    logic [FLOW_W-1:0]    flow;
-    logic [LEN_W-1:0]     length;
+    logic                    read;
+    logic [CPL_TAG_W-1:0]    cpl_tag;
+    logic                    valid;
+    logic                    flush;
+    logic [FLOW_W-1:0] flow;
+    logic [LEN_W-1:0]        length;
   } stats_op_t;
 
   // counter row of one flow in one bank, also the counts that a clear returns
@@ -748,14 +748,14 @@ package ery_pkg;
 
   // sweep read-and-clear of one flow in one bank
   typedef struct packed {
-    logic              bank;
+    logic                    bank;
     logic [FLOW_W-1:0] flow;
   } sweep_req_t;
 
   typedef struct packed {
-    logic              bank;
+    logic                    bank;
     logic [FLOW_W-1:0] flow;
-    stats_counts_t     counts;
+    stats_counts_t           counts;
   } sweep_rsp_t;
 
   // read-back: a read's request from the parser, and the codeword sources other than the lane exit
