@@ -50,7 +50,14 @@ def validator_cases():
         ("leaf with dim", node_write(0, 1, 0, Node(NodeKind.LEAF, 1, 0, 0)), False, S.BAD_NODE),
         ("leaf with threshold", node_write(0, 1, 0, Node(NodeKind.LEAF, 0, 0x80, 0)), False, S.BAD_NODE),
         ("leaf at last level", node_write(0, 4, 3, Node(NodeKind.LEAF, 0, 0, 7)), False, S.OK),
-        ("split node dim 13", node_write(0, 1, 0, Node(NodeKind.SPLIT_NODE, 13, 0, 0)), False, S.BAD_NODE),
+        ("split node profile 0", node_write(0, 1, 0, Node(NodeKind.SPLIT_NODE, 13, 0, 0)), False, S.OK),
+        ("split leaf profile 3", node_write(0, 1, 0, Node(NodeKind.SPLIT_LEAF, 13, 3, 0)), False, S.OK),
+        ("split node profile 4", node_write(0, 1, 0, Node(NodeKind.SPLIT_NODE, 13, 4, 0)), False, S.BAD_NODE),
+        ("split leaf profile max", node_write(0, 1, 0, Node(NodeKind.SPLIT_LEAF, 13, 0xFFFFFFFF, 0)), False,
+         S.BAD_NODE),
+        ("split node dim 14", node_write(0, 1, 0, Node(NodeKind.SPLIT_NODE, 14, 0, 0)), False, S.BAD_NODE),
+        ("root split on profile", node_write(0, 0, 0, Node(NodeKind.SPLIT_NODE, 13, 1, 0)), False, S.OK),
+        ("profile split last level", node_write(0, 4, 0, Node(NodeKind.SPLIT_NODE, 13, 1, 0)), False, S.BAD_NODE),
         ("ctx threshold max", node_write(0, 1, 0, Node(NodeKind.SPLIT_LEAF, 0, 0xFFFFFFFF, 0)), False, S.OK),
         ("leaf dim 13", node_write(0, 1, 0, Node(NodeKind.LEAF, 13, 0, 0)), False, S.BAD_NODE),
         ("split dim 15", node_write(0, 1, 0, Node(NodeKind.SPLIT_LEAF, 15, 0, 0)), False, S.BAD_NODE),
@@ -87,7 +94,19 @@ def validator_cases():
         ("slot row 32", slot_write(0, 32, 0, rule), False, S.BAD_ROW),
         ("slot lane bit", Command(**{**slot_write(0, 0, 0, rule).__dict__, "lane": 1}), False, S.RESERVED),
         ("slot byte 63", _with(slot_write(0, 0, 0, rule), 15, 24), False, S.RESERVED),
-        ("slot dw3 bit 17", _with(slot_write(0, 0, 0, rule), 3, 17), False, S.RESERVED),
+        ("slot dw3 bit 17", _with(slot_write(0, 0, 0, rule), 3, 17), False, S.OK),
+        ("slot profile 3", slot_write(0, 0, 0, Rule(5, Key(), Lengths(), 3)), False, S.OK),
+        ("slot profile on a delete", slot_write(0, 0, 0, SlotData(profile=2)), False, S.OK),
+        ("slot dw3 bit 19", _with(slot_write(0, 0, 0, rule), 3, 19), False, S.RESERVED),
+        ("slot dw3 bit 31", _with(slot_write(0, 0, 0, rule), 3, 31), False, S.RESERVED),
+        ("node profile field", Command(Opcode.NODE_WR, profile=1), False, S.RESERVED),
+        ("node dw3 bit 18", _with(node_write(0, 1, 0, leaf), 3, 18), False, S.RESERVED),
+        ("nop profile field", Command(Opcode.NOP, profile=3), False, S.RESERVED),
+        ("fence profile field", Command(Opcode.FENCE, profile=2), False, S.RESERVED),
+        ("map write profile field", Command(**{**map_write(0b0111).__dict__, "profile": 1}), False, S.RESERVED),
+        ("flush profile field", Command(Opcode.FLUSH, flow=3, profile=1), False, S.RESERVED),
+        ("read profile field", Command(**{**read(0, 1, 1, 0, 1, 0x1000).__dict__, "profile": 2}), False,
+         S.RESERVED),
         ("ctx length 33", slot_write(0, 0, 0, Rule(1, Key(), Lengths(ctx=33))), False, S.BAD_PREFIX),
         ("src length 129", slot_write(0, 0, 0, Rule(1, Key(), Lengths(src_addr=129))), False, S.BAD_PREFIX),
         ("tclass length 9", slot_write(0, 0, 0, Rule(1, Key(), Lengths(tclass=9))), False, S.BAD_PREFIX),
@@ -97,8 +116,9 @@ def validator_cases():
         ("flow 1023", slot_write(0, 0, 0, Rule(1023, Key(), Lengths())), False, S.OK),
         ("flow 1024", slot_write(0, 0, 0, Rule(1024, Key(), Lengths())), False, S.BAD_FLOW),
         ("flow 1024 not valid", slot_write(0, 0, 0, SlotData(0, 1024)), False, S.OK),
-        ("slot inject 402", slot_write(0, 0, 0, rule, inject=[402]), True, S.OK),
-        ("slot inject 403", slot_write(0, 0, 0, rule, inject=[1, 403]), True, S.BAD_INJECT),
+        ("slot inject 403", slot_write(0, 0, 0, rule, inject=[403]), True, S.OK),
+        ("slot inject 404", slot_write(0, 0, 0, rule, inject=[1, 404]), True, S.OK),
+        ("slot inject 405", slot_write(0, 0, 0, rule, inject=[1, 405]), True, S.BAD_INJECT),
         ("slot chained", slot_write(0, 0, 0, rule, chain=1), False, S.OK),
         ("fence", fence(), False, S.OK),
         ("fence chained", Command(Opcode.FENCE, chain=1), False, S.BAD_BATCH),
@@ -190,6 +210,9 @@ def sequence_cases():
     garbage = Command(0xFF, 0x77, 1, tree=15, extra=1 << 300)
     chained_first = ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=11, chain=1)[0]
     reserved_first = _with(ovf_write(3, OverflowEntry(1, 7, 1, 1), cmd_id=18)[0], 1, 0)
+    profile_first, profile_second = ovf_write(5, OverflowEntry(1, 8, 1, 1, 2), cmd_id=41)
+    profile_mask = Command(Opcode.OVF_MASK, profile=1)
+    reserved_profile = _with(ovf_write(5, OverflowEntry(1, 8, 1, 1, 3), cmd_id=42)[0], 3, 19)
 
     def chained(cmd_id):
         return slot_write(0, 2, cmd_id % 8, cmd_id=cmd_id, chain=1)
@@ -203,6 +226,12 @@ def sequence_cases():
          [(14, S.OK, Opcode.NOP), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
         ("overflow mask with an id", [(first, False), (mask, False), (mask, False)],
          [(11, S.RESERVED, Opcode.OVF_WR), (12, S.BAD_OPCODE, Opcode.OVF_MASK)]),
+        ("overflow pair with a profile", [(profile_first, False), (profile_second, False)],
+         [(41, S.OK, Opcode.OVF_WR)]),
+        ("overflow mask with a profile", [(profile_first, False), (profile_mask, False), (nop(43), False)],
+         [(41, S.RESERVED, Opcode.OVF_WR), (43, S.OK, Opcode.NOP)]),
+        ("overflow write dw3 bit 19", [(reserved_profile, False), (second, False)],
+         [(42, S.RESERVED, Opcode.OVF_WR)]),
         ("overflow write reserved", [(reserved_first, False), (second, False), (nop(19), False)],
          [(18, S.RESERVED, Opcode.OVF_WR), (19, S.OK, Opcode.NOP)]),
         ("overflow write then node", [(first, False), (leaf, False), (nop(14), False)],

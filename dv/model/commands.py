@@ -87,6 +87,7 @@ class Command:
     valid: int = 0
     payload: bytes = field(default_factory=lambda: bytes(48))
     extra: int = 0
+    profile: int = 0
 
     def entry(self):
         if len(self.payload) != 48:
@@ -99,7 +100,7 @@ class Command:
         word |= (
             (self.inject_pos0 & 0x3FF) | ((self.inject_pos1 & 0x3FF) << 16) | ((self.inject_count & 3) << 30)
         ) << 64
-        word |= ((self.flow & 0xFFFF) | ((self.valid & 1) << 16)) << 96
+        word |= ((self.flow & 0xFFFF) | ((self.valid & 1) << 16) | ((self.profile & 3) << 17)) << 96
         word |= int.from_bytes(self.payload, "little") << 128
         return word | self.extra
 
@@ -125,6 +126,7 @@ class Command:
             inject_count=get_bits(entry, 2, 31, 30),
             flow=get_bits(entry, 3, 15, 0),
             valid=get_bits(entry, 3, 16, 16),
+            profile=get_bits(entry, 3, 18, 17),
             payload=data[16:],
         )
         command.extra = entry & ~Command(**{**command.__dict__, "extra": 0}).entry()
@@ -141,7 +143,8 @@ class Command:
         return Node(NodeKind(dw5 & 3), (dw5 >> 4) & 0xF, payload & 0xFFFFFFFF, (dw5 >> 16) & 0x7FF)
 
     def slot_data(self):
-        return SlotData(self.valid, self.flow, unpack_key(self.value()), unpack_lengths(self.lengths_word()))
+        return SlotData(self.valid, self.flow, unpack_key(self.value()), unpack_lengths(self.lengths_word()),
+                        self.profile)
 
     def value(self):
         return int.from_bytes(self.payload[0:42], "little")
@@ -189,7 +192,8 @@ def slot_write(tree, row, slot, data=EMPTY_SLOT, cmd_id=0, chain=0, inject=None)
         data = SlotData.of_rule(data)
     return Command(
         Opcode.SLOT_WR, cmd_id, chain, tree=tree, row=row, slot=slot,
-        flow=data.flow, valid=data.valid, payload=slot_payload(data), **_inject_fields(inject),
+        flow=data.flow, valid=data.valid, profile=data.profile, payload=slot_payload(data),
+        **_inject_fields(inject),
     )
 
 
@@ -219,7 +223,7 @@ def read(tree, level, row, slot, lane, address, cmd_id=0):
 def ovf_write(entry_index, entry, cmd_id=0, chain=0, inject=None):
     """Overflow write: two ring entries, one token and one completion."""
     first = Command(
-        Opcode.OVF_WR, cmd_id, chain, row=entry_index, flow=entry.flow, valid=entry.valid,
+        Opcode.OVF_WR, cmd_id, chain, row=entry_index, flow=entry.flow, valid=entry.valid, profile=entry.profile,
         payload=entry.value.to_bytes(42, "little") + bytes(6), **_inject_fields(inject),
     )
     second = Command(Opcode.OVF_MASK, payload=entry.mask.to_bytes(42, "little") + bytes(6))

@@ -14,6 +14,15 @@ LENGTHS_WIDTH = sum(LENGTH_WIDTHS)
 FIELD_LSB = tuple(KEY_WIDTH - sum(FIELD_WIDTHS[: i + 1]) for i in range(len(FIELD_WIDTHS)))
 LENGTH_LSB = tuple(LENGTHS_WIDTH - sum(LENGTH_WIDTHS[: i + 1]) for i in range(len(LENGTH_WIDTHS)))
 
+PROFILE_WIDTH = 2
+PROFILE_MAX = (1 << PROFILE_WIDTH) - 1
+PROFILE_IP = 0
+PROFILE_ETH = 1
+PROFILE_TUNNEL = 2
+PROFILE_NAMES = ("ip", "eth", "tunnel", "profile3")
+TUSER_PROFILE_SHIFT = 30
+TUSER_LENGTH_SHIFT = 16
+
 
 class Key(NamedTuple):
     ctx: int = 0
@@ -23,6 +32,8 @@ class Key(NamedTuple):
     dst_port: int = 0
     proto: int = 0
     tclass: int = 0
+    # travels in tuser, not in tdata
+    profile: int = 0
 
 
 def pack_key(key):
@@ -34,15 +45,19 @@ def pack_key(key):
     return word
 
 
-def unpack_key(word):
-    return Key(*((word >> lsb) & ((1 << width) - 1) for width, lsb in zip(FIELD_WIDTHS, FIELD_LSB)))
+def unpack_key(word, profile=0):
+    fields = ((word >> lsb) & ((1 << width) - 1) for width, lsb in zip(FIELD_WIDTHS, FIELD_LSB))
+    return Key(*fields, profile=profile)
 
 
-def pack_tuser(length, tag):
-    return ((length & 0x3FFF) << 16) | (tag & 0xFFFF)
+def pack_tuser(length, tag, profile=0):
+    if not 0 <= profile <= PROFILE_MAX:
+        raise ValueError(f"profile {profile} exceeds {PROFILE_WIDTH} bits")
+    return (profile << TUSER_PROFILE_SHIFT) | ((length & 0x3FFF) << TUSER_LENGTH_SHIFT) | (tag & 0xFFFF)
 
 
-# dimensions: (field index, right shift, width)
+# dimensions: (field index, right shift, width); field 7 is the key's profile
+DIM_PROFILE = 13
 DIMS = (
     (0, 0, 32),
     (1, 96, 32), (1, 64, 32), (1, 32, 32), (1, 0, 32),
@@ -51,6 +66,7 @@ DIMS = (
     (4, 0, 16),
     (5, 0, 8),
     (6, 0, 8),
+    (7, 0, PROFILE_WIDTH),
 )
 NUM_DIMS = len(DIMS)
 DIM_MAX = tuple((1 << width) - 1 for _, _, width in DIMS)
@@ -58,13 +74,14 @@ DIM_NAMES = (
     "ctx",
     "src_addr[127:96]", "src_addr[95:64]", "src_addr[63:32]", "src_addr[31:0]",
     "dst_addr[127:96]", "dst_addr[95:64]", "dst_addr[63:32]", "dst_addr[31:0]",
-    "src_port", "dst_port", "proto", "tclass",
+    "src_port", "dst_port", "proto", "tclass", "profile",
 )
 
 
 def dim_value(key, dim):
     field, shift, width = DIMS[dim]
-    return (key[field] >> shift) & ((1 << width) - 1)
+    value = key[field] if field < len(key) else 0
+    return (value >> shift) & ((1 << width) - 1)
 
 
 def key_dims(key):
@@ -108,26 +125,31 @@ def lengths_legal(lengths):
 
 @dataclass(frozen=True)
 class Rule:
-    """One megaflow prefix entry: per-field value and prefix length, and its flow index."""
+    """One megaflow prefix entry: per-field value and prefix length, its flow index and its profile.
+
+    The profile is compared exactly. The profile field of `value` is not used.
+    """
 
     flow: int
     value: Key
     lengths: Lengths
+    profile: int = 0
 
     def canonical(self):
         """Same rule with value bits below each prefix cleared."""
-        value = Key(*(v & prefix_mask(l, w) for v, l, w in zip(self.value, self.lengths, FIELD_WIDTHS)))
-        return Rule(self.flow, value, self.lengths)
+        fields = (v & prefix_mask(l, w) for v, l, w in zip(self.value, self.lengths, FIELD_WIDTHS))
+        return Rule(self.flow, Key(*fields), self.lengths, self.profile)
 
     def field_masks(self):
-        return tuple(prefix_mask(l, w) for l, w in zip(self.lengths, FIELD_WIDTHS))
+        return tuple(prefix_mask(l, w) for l, w in zip(self.lengths, FIELD_WIDTHS)) + (PROFILE_MAX,)
 
     def dim_masks(self):
         masks = self.field_masks()
         return tuple((masks[f] >> s) & ((1 << w) - 1) for f, s, w in DIMS)
 
     def dim_values(self):
-        return tuple((self.value[f] >> s) & ((1 << w) - 1) for f, s, w in DIMS)
+        fields = tuple(self.value[:len(FIELD_WIDTHS)]) + (self.profile,)
+        return tuple((fields[f] >> s) & ((1 << w) - 1) for f, s, w in DIMS)
 
     def ranges(self):
         """Per-dimension inclusive (lo, hi); a prefix is exactly this product of ranges."""
@@ -138,7 +160,9 @@ class Rule:
         return tuple(out)
 
     def matches(self, key):
-        return all((k ^ v) & m == 0 for k, v, m in zip(key, self.value, self.field_masks()))
+        if getattr(key, "profile", 0) != self.profile:
+            return False
+        return all((k ^ v) & m == 0 for k, v, m in zip(key[:7], self.value[:7], self.field_masks()))
 
     def overlaps(self, other):
         return all(
@@ -147,7 +171,7 @@ class Rule:
 
 
 def rule_arrays(rules):
-    """Masked values and masks, shape (n, 13), for vectorised prefix match."""
+    """Masked values and masks, shape (n, NUM_DIMS), for vectorised prefix match."""
     masks = np.array([r.dim_masks() for r in rules], dtype=np.uint32).reshape(-1, NUM_DIMS)
     values = np.array([r.dim_values() for r in rules], dtype=np.uint32).reshape(-1, NUM_DIMS) & masks
     return values, masks
@@ -161,8 +185,10 @@ class NodeKind(IntEnum):
 
 
 NODE_DATA_WIDTH = 49
-RULE_DATA_WIDTH = 393
-OVF_DATA_WIDTH = 689
+RULE_DATA_WIDTH = 395
+OVF_DATA_WIDTH = 691
+RULE_PROFILE_LSB = 393
+OVF_PROFILE_LSB = 689
 
 
 @dataclass(frozen=True)
@@ -191,9 +217,13 @@ class SlotData:
     flow: int = 0
     value: Key = Key()
     lengths: Lengths = Lengths()
+    profile: int = 0
 
     def pack(self):
-        return (self.valid << 392) | (self.flow << 376) | (pack_key(self.value) << 40) | pack_lengths(self.lengths)
+        return (
+            (self.profile << RULE_PROFILE_LSB) | (self.valid << 392) | (self.flow << 376)
+            | (pack_key(self.value) << 40) | pack_lengths(self.lengths)
+        )
 
     @staticmethod
     def unpack(data):
@@ -202,14 +232,15 @@ class SlotData:
             (data >> 376) & 0xFFFF,
             unpack_key((data >> 40) & ((1 << KEY_WIDTH) - 1)),
             unpack_lengths(data & ((1 << LENGTHS_WIDTH) - 1)),
+            (data >> RULE_PROFILE_LSB) & PROFILE_MAX,
         )
 
     @staticmethod
     def of_rule(rule):
-        return SlotData(1, rule.flow, rule.value, rule.lengths)
+        return SlotData(1, rule.flow, rule.value, rule.lengths, rule.profile)
 
     def rule(self):
-        return Rule(self.flow, self.value, self.lengths)
+        return Rule(self.flow, self.value, self.lengths, self.profile)
 
 
 EMPTY_SLOT = SlotData()
@@ -221,25 +252,30 @@ class OverflowEntry:
     flow: int = 0
     value: int = 0
     mask: int = 0
+    profile: int = 0
 
     def pack(self):
-        return (self.valid << 688) | (self.flow << 672) | (self.value << 336) | self.mask
+        return (
+            (self.profile << OVF_PROFILE_LSB) | (self.valid << 688) | (self.flow << 672) | (self.value << 336)
+            | self.mask
+        )
 
     @staticmethod
     def unpack(data):
         key_mask = (1 << KEY_WIDTH) - 1
-        return OverflowEntry((data >> 688) & 1, (data >> 672) & 0xFFFF, (data >> 336) & key_mask, data & key_mask)
+        return OverflowEntry((data >> 688) & 1, (data >> 672) & 0xFFFF, (data >> 336) & key_mask, data & key_mask,
+                             (data >> OVF_PROFILE_LSB) & PROFILE_MAX)
 
     @staticmethod
-    def of_fields(flow, value, mask, valid=1):
+    def of_fields(flow, value, mask, valid=1, profile=0):
         """Entry from a value and a mask given as Key tuples."""
-        return OverflowEntry(valid, flow, pack_key(value), pack_key(mask))
+        return OverflowEntry(valid, flow, pack_key(value), pack_key(mask), profile)
 
     def matches(self, key):
-        return self.hits(pack_key(key))
+        return self.hits(pack_key(key), getattr(key, "profile", 0))
 
-    def hits(self, packed):
-        return bool(self.valid) and (packed ^ self.value) & self.mask == 0
+    def hits(self, packed, profile=0):
+        return bool(self.valid) and self.profile == profile and (packed ^ self.value) & self.mask == 0
 
 
 class Status(IntEnum):

@@ -254,9 +254,11 @@ class Model:
         answers = []
         for key, key_linear, key_count, key_dim in zip(keys, linear, counts, dims):
             packed = pack_key(key) if stored or corrected else 0
-            overflow_hits = [entry.flow for entry in stored if entry.hits(packed)]
+            profile = getattr(key, "profile", 0)
+            overflow_hits = [entry.flow for entry in stored if entry.hits(packed, profile)]
             overflow = set(overflow_hits)
-            fixed = overflow if corrected is stored else set(entry.flow for entry in corrected if entry.hits(packed))
+            fixed = overflow if corrected is stored else set(
+                entry.flow for entry in corrected if entry.hits(packed, profile))
             walks = [walk_tree(state, tree, key_dim, self.root_checked) for tree in live]
             tree_walked = set(flow for walk in walks for flow in walk.flows)
             walked = tree_walked | overflow

@@ -89,7 +89,7 @@ class Secded:
 
 
 NODE_CODE = Secded(49)
-RULE_CODE = Secded(393)
-OVF_CODE = Secded(689)
+RULE_CODE = Secded(395)
+OVF_CODE = Secded(691)
 
-assert (NODE_CODE.width, RULE_CODE.width, OVF_CODE.width) == (56, 403, 700)
+assert (NODE_CODE.width, RULE_CODE.width, OVF_CODE.width) == (56, 405, 702)

@@ -67,7 +67,7 @@ def token_of(command, second=None):
         data = command.slot_data()
         return Token(**base, slot_data=data, codeword=RULE_CODE.inject(RULE_CODE.encode(data.pack()), positions))
     if command.opcode == Opcode.OVF_WR:
-        entry = OverflowEntry(command.valid, command.flow, command.value(), second.value())
+        entry = OverflowEntry(command.valid, command.flow, command.value(), second.value(), command.profile)
         return Token(op=Opcode.OVF_WR, cmd_id=command.cmd_id, row=command.row, overflow=entry,
                      codeword=OVF_CODE.inject(OVF_CODE.encode(entry.pack()), positions))
     if command.opcode == Opcode.MAP_WR:

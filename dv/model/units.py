@@ -4,7 +4,7 @@ import numpy as np
 
 from .commands import Command
 from .config import REDUCED
-from .formats import EMPTY_SLOT, key_dims, rule_arrays
+from .formats import EMPTY_SLOT, NUM_DIMS, key_dims, rule_arrays
 from .secded import RULE_CODE
 from .tables import token_of
 from .validate import BUILD_NOW, TOKEN_OPCODES, check_command
@@ -26,7 +26,7 @@ def expect_leaf(key, slots, codewords=None):
     """
     slots = list(slots)
     rules = [slot.rule() for slot in slots]
-    values, masks = rule_arrays(rules) if rules else (np.zeros((0, 13), np.uint32),) * 2
+    values, masks = rule_arrays(rules) if rules else (np.zeros((0, NUM_DIMS), np.uint32),) * 2
     dims = np.array(key_dims(key), dtype=np.uint32)
     match = ((dims & masks) == values).all(axis=1) if rules else np.zeros(0, bool)
     hits = 0

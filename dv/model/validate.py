@@ -46,6 +46,7 @@ _LANE = field_mask(1, 27, 27)
 _INJECT = field_mask(2, 9, 0) | field_mask(2, 25, 16) | field_mask(2, 31, 30)
 _FLOW_VALID = field_mask(3, 16, 0)
 _FLOW = field_mask(3, 15, 0)
+_PROFILE = field_mask(3, 18, 17)
 _NODE = field_mask(4, 31, 0) | field_mask(5, 1, 0) | field_mask(5, 7, 4) | field_mask(5, 26, 16)
 _RULE = byte_mask(16, 62)
 _VALUE = byte_mask(16, 57)
@@ -54,8 +55,8 @@ USED_BITS = {
     Opcode.NOP: _COMMON,
     Opcode.FENCE: _COMMON,
     Opcode.NODE_WR: _COMMON | _TREE | _LEVEL | _ROW | _INJECT | _NODE,
-    Opcode.SLOT_WR: _COMMON | _TREE | _LEVEL | _ROW | _SLOT | _INJECT | _FLOW_VALID | _RULE,
-    Opcode.OVF_WR: _COMMON | _ROW | _INJECT | _FLOW_VALID | _VALUE,
+    Opcode.SLOT_WR: _COMMON | _TREE | _LEVEL | _ROW | _SLOT | _INJECT | _FLOW_VALID | _PROFILE | _RULE,
+    Opcode.OVF_WR: _COMMON | _ROW | _INJECT | _FLOW_VALID | _PROFILE | _VALUE,
     Opcode.OVF_MASK: field_mask(0, 7, 0) | _VALUE,
     Opcode.MAP_WR: _COMMON | field_mask(4, 8, 0),
     Opcode.READ: _COMMON | _TREE | _LEVEL | _ROW | _SLOT | _LANE | field_mask(4, 31, 6) | field_mask(5, 31, 0),

@@ -19,7 +19,7 @@ class TreeWalk:
 
 
 def walk_tree(state, tree, dims, root_checked=True):
-    """Walk one tree for a key given as 13 dimension values, reading rows as the pipeline does."""
+    """Walk one tree for a key given as its dimension values, reading rows as the pipeline does."""
     cfg = state.cfg
     walk = TreeWalk(tree)
     level, row = 0, 0

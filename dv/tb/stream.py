@@ -3,11 +3,10 @@ from bisect import bisect_left
 from collections import deque
 from dataclasses import dataclass, field
 
-from dv.model.formats import Key, pack_key
+from dv.model.formats import TUSER_LENGTH_SHIFT, Key, pack_key, pack_tuser
 
 from .bench import Agent, Port
 
-TUSER_LENGTH_SHIFT = 16
 TAG_MASK = 0xFFFF
 
 
@@ -20,6 +19,11 @@ class KeyRecord:
     length: int
     born: int
     accepted: int = -1
+    profile: int = 0
+
+    @property
+    def tuser(self):
+        return pack_tuser(self.length, self.tag, self.profile)
 
 
 @dataclass
@@ -68,8 +72,13 @@ class KeySource(Agent):
         self.tdata.set(0)
         self.tuser.set(0)
 
-    def push(self, key, length=64):
-        record = KeyRecord(self.lane, self.next_tag, key, pack_key(key), length, self.cycle)
+    # the profile goes to tuser [31:30]; it is the key's own unless given
+    def push(self, key, length=64, profile=None):
+        if profile is None:
+            profile = getattr(key, "profile", 0)
+        elif isinstance(key, Key):
+            key = key._replace(profile=profile)
+        record = KeyRecord(self.lane, self.next_tag, key, pack_key(key), length, self.cycle, profile=profile)
         self.next_tag = (self.next_tag + 1) & TAG_MASK
         self.buffer.append(record)
         self.stats.generated += 1
@@ -114,7 +123,7 @@ class KeySource(Agent):
         if self.buffer:
             head = self.buffer[0]
             self.tdata.set(head.word)
-            self.tuser.set((head.length << TUSER_LENGTH_SHIFT) | head.tag)
+            self.tuser.set(head.tuser)
             self.tvalid.set(1)
             self.offered = True
         else:

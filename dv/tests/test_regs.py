@@ -7,8 +7,9 @@ from types import SimpleNamespace
 
 import pyuvm
 
-from dv.model import (EMPTY_NODE, FULL, REDUCED, CmdStatus, Command, Completion, Key, Lengths, NodeKind, Opcode, Rule,
-                      fence, flush, map_write, node_write, nop, read, slot_write)
+from dv.model import (DIM_PROFILE, EMPTY_NODE, FULL, PROFILE_ETH, PROFILE_IP, PROFILE_TUNNEL, REDUCED, CmdStatus,
+                      Command, Completion, Key, Lengths, NodeKind, Opcode, Rule, fence, flush, map_write, node_write,
+                      nop, read, slot_write)
 from dv.model import readback as readmap
 from dv.model import validate
 from dv.model.commands import node_payload
@@ -59,6 +60,7 @@ COMMAND_FIELDS = {
     "CMD_DW2_INJECT_COUNT": (2, "inject_count"),
     "CMD_DW3_FLOW": (3, "flow"),
     "CMD_DW3_VALID": (3, "valid"),
+    "CMD_DW3_PROFILE": (3, "profile"),
 }
 COMPLETION_FIELDS = {"CPL_DW0_ID": "cmd_id", "CPL_DW0_STATUS": "status", "CPL_DW0_OPCODE": "opcode",
                      "CPL_DW0_PHASE": "phase"}
@@ -96,6 +98,10 @@ def header_values():
     """Constants of the header that belong to no single register, from the model."""
     values = {
         **layout_values(),
+        "NODE_DIM_PROFILE": DIM_PROFILE,
+        "PROFILE_IP": PROFILE_IP,
+        "PROFILE_ETH": PROFILE_ETH,
+        "PROFILE_TUNNEL": PROFILE_TUNNEL,
         "MAP_DW4_LIVE_MASK": dword(map_write(-1).payload, 0),
         "READ_DW4_ADDR_MASK": dword(read(0, 0, 0, 0, 0, -1).payload, 0) & ~(readmap.READ_BYTES - 1),
         "VALUE_OFFSET": PAYLOAD_OFFSET,
