@@ -24,7 +24,7 @@ stats_top_2_TESTS := FlushHeldRecordTest FlushIssuedRecordTest SweepResetTest Fl
 write_errors_PARTS := write_errors_1 write_errors_2
 write_errors_1_TESTS := ExportWriteErrorTest MixedWriteErrorTest
 
-SUITES := $(top_PARTS) top_full update protect $(stats_top_PARTS) regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover $(write_errors_PARTS)
+SUITES := $(top_PARTS) top_full update profile protect $(stats_top_PARTS) regs regs_full readback cmd_parse cmd_fetch cmd_cpl leaf_stage ram stats stats_full export axi_wr_arb err_log admit scrub overflow overflow_full ovf_mask_fifo overflow_top read_back cover $(write_errors_PARTS)
 
 top_MODULE := dv.tests.test_top
 top_TOPLEVEL := ery_pce_top
@@ -45,6 +45,11 @@ update_MODULE := dv.tests.test_update
 update_TOPLEVEL := ery_pce_top
 update_PARAMS := SIZE=1
 update_RANDOM_INIT := ery_pce_top
+
+profile_MODULE := dv.tests.test_profile
+profile_TOPLEVEL := ery_pce_top
+profile_PARAMS := SIZE=1
+profile_RANDOM_INIT := ery_pce_top
 
 protect_MODULE := dv.tests.test_protect
 protect_TOPLEVEL := ery_pce_top
