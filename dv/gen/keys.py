@@ -3,8 +3,8 @@ import random
 from dv.model.formats import DIMS, FIELD_WIDTHS, Key, prefix_mask
 
 
-def random_key(rng):
-    return Key(*(rng.getrandbits(width) for width in FIELD_WIDTHS))
+def random_key(rng, profile=0):
+    return Key(*(rng.getrandbits(width) for width in FIELD_WIDTHS), profile=profile)
 
 
 def key_in_rule(rule, rng):
@@ -13,7 +13,7 @@ def key_in_rule(rule, rng):
     for value, length, width in zip(rule.value, rule.lengths, FIELD_WIDTHS):
         mask = prefix_mask(length, width)
         fields.append((value & mask) | (rng.getrandbits(width) & ~mask))
-    return Key(*fields)
+    return Key(*fields, profile=rule.profile)
 
 
 def key_beside_rule(rule, rng):
@@ -52,15 +52,23 @@ def key_outside_corner(rule, rng):
     return Key(*fields)
 
 
-def traffic(rules, count, seed=1, weights=(0.5, 0.15, 0.15, 0.1, 0.1)):
-    """Keys aimed at `rules`: inside, at corners, one bit beside, one past a corner, and random."""
+def key_other_profile(rule, rng):
+    """A key inside the rule's prefixes but of another profile, which the rule must miss."""
+    return key_in_rule(rule, rng)._replace(profile=rng.choice([p for p in range(4) if p != rule.profile]))
+
+
+def traffic(rules, count, seed=1, weights=(0.5, 0.15, 0.15, 0.1, 0.1), profiles=(0,)):
+    """Keys aimed at `rules`: inside, at corners, one bit beside, one past a corner, and random.
+
+    Random keys take a profile from `profiles`.
+    """
     rng = random.Random(seed)
     makers = (key_in_rule, key_at_corner, key_beside_rule, key_outside_corner)
     keys = []
     for _ in range(count):
         choice = rng.choices(range(5), weights)[0]
         if choice == 4 or not rules:
-            keys.append(random_key(rng))
+            keys.append(random_key(rng, rng.choice(profiles)))
         else:
             keys.append(makers[choice](rng.choice(rules), rng))
     return keys

@@ -27,11 +27,15 @@ class PolicyRule:
 
 
 class Policy:
-    """A prioritized wildcard classifier, looked up the way a vSwitch slow path fills its megaflow cache."""
+    """A prioritized wildcard classifier, looked up the way a vSwitch slow path fills its megaflow cache.
 
-    def __init__(self, rules):
+    `stages` groups the containers in the order the lookup visits them.
+    """
+
+    def __init__(self, rules, stages=STAGES):
         default = PolicyRule(-1, (0,) * 7, (0,) * 7)
         self.rules = sorted(rules, key=lambda rule: -rule.priority) + [default]
+        self.stages = stages
 
     def lookup(self, packet):
         """Matching rule and the per-field mask of every bit the lookup depended on.
@@ -48,7 +52,7 @@ class Policy:
                 for field in range(7):
                     seen[field] |= rule.masks[field]
                 return rule, tuple(seen)
-            for stage in STAGES:
+            for stage in self.stages:
                 mismatch = None
                 for field in stage:
                     differ = (packet[field] ^ rule.values[field]) & rule.masks[field]
@@ -70,9 +74,12 @@ class Megaflow:
     value: Key
     mask: Key
     entries: tuple
+    profile: int = 0
 
     def matches(self, key):
-        return all((k ^ v) & m == 0 for k, v, m in zip(key, self.value, self.mask))
+        if getattr(key, "profile", 0) != self.profile:
+            return False
+        return all((k ^ v) & m == 0 for k, v, m in zip(key[:7], self.value[:7], self.mask[:7]))
 
 
 def expand_field(value, mask, width):
@@ -94,17 +101,17 @@ def expand_field(value, mask, width):
 
 def expansion_size(mask):
     size = 1
-    for field_mask, width in zip(mask, FIELD_WIDTHS):
+    for field_mask, width in zip(mask[:7], FIELD_WIDTHS):
         if field_mask:
             lowest = (field_mask & -field_mask).bit_length() - 1
             size <<= sum(1 for bit in range(lowest, width) if not field_mask >> bit & 1)
     return size
 
 
-def expand(flow, value, mask):
-    """Prefix entries of one megaflow; all of them carry the megaflow's flow index."""
+def expand(flow, value, mask, profile=0):
+    """Prefix entries of one megaflow; all of them carry the megaflow's flow index and profile."""
     per_field = [expand_field(v, m, w) for v, m, w in zip(value, mask, FIELD_WIDTHS)]
     rules = []
     for combination in itertools.product(*per_field):
-        rules.append(Rule(flow, Key(*(v for v, _ in combination)), Lengths(*(l for _, l in combination))))
+        rules.append(Rule(flow, Key(*(v for v, _ in combination)), Lengths(*(l for _, l in combination)), profile))
     return tuple(rules)

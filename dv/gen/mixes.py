@@ -122,6 +122,8 @@ class RuleSet:
     policy: Policy
     megaflows: list
     skipped: int
+    # the policy maker of a profile set, which also draws its packets
+    source: object = None
 
     @property
     def rules(self):
@@ -146,6 +148,19 @@ def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=
     policy = Policy([maker.rule(priority) for priority in priorities])
     always = (0xFFFFFFFF if shape.exact_context else 0, 0, 0, 0, 0, 0, 0)
 
+    def packet():
+        return maker.packet(rng.choice(policy.rules[:-1]) if rng.random() < 0.8 else None)
+
+    megaflows, skipped = derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow)
+    return RuleSet(mix, seed, policy, megaflows, skipped)
+
+
+def derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow, profile=0):
+    """Megaflows of the packets that `packet()` draws, with the bits of `always` added to every mask.
+
+    Adding one fixed mask to every megaflow keeps them apart, because two packets that agree on a
+    megaflow's bits still take the same path through the policy.
+    """
     megaflows = []
     seen = set()
     total = 0
@@ -153,11 +168,10 @@ def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=
     attempts = 0
     while total < target_rules and len(megaflows) < max_flows and attempts < 50 * target_rules:
         attempts += 1
-        aimed = rng.random() < 0.8
-        packet = maker.packet(rng.choice(policy.rules[:-1]) if aimed else None)
-        _, mask = policy.lookup(packet)
+        drawn = packet()
+        _, mask = policy.lookup(drawn)
         mask = Key(*(m | a for m, a in zip(mask, always)))
-        value = Key(*(p & m for p, m in zip(packet, mask)))
+        value = Key(*(p & m for p, m in zip(drawn, mask)))
         if (value, mask) in seen:
             continue
         seen.add((value, mask))
@@ -166,9 +180,9 @@ def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=
             skipped += 1
             continue
         flow = first_flow + len(megaflows)
-        megaflows.append(Megaflow(flow, value, mask, expand(flow, value, mask)))
+        megaflows.append(Megaflow(flow, value, mask, expand(flow, value, mask, profile), profile))
         total += size
-    return RuleSet(mix, seed, policy, megaflows, skipped)
+    return megaflows, skipped
 
 
 def standard_sets(target_rules=300):

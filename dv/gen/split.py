@@ -9,22 +9,26 @@ from .mixes import generate
 
 def overflow_entry(megaflow, valid=1):
     """One ternary entry for a whole megaflow, whatever its mask."""
-    return OverflowEntry.of_fields(megaflow.flow, megaflow.value, megaflow.mask, valid)
+    return OverflowEntry.of_fields(megaflow.flow, megaflow.value, megaflow.mask, valid, megaflow.profile)
 
 
 def rule_megaflow(rule):
     """A prefix rule seen as a megaflow of one entry."""
-    mask = Key(*rule.field_masks())
+    mask = Key(*rule.field_masks()[:7])
     value = Key(*(v & m for v, m in zip(rule.value, mask)))
-    return Megaflow(rule.flow, value, mask, (rule,))
+    return Megaflow(rule.flow, value, mask, (rule,), rule.profile)
 
 
 def megaflows_overlap(first, second):
-    return all((a ^ b) & m & n == 0 for a, b, m, n in zip(first.value, second.value, first.mask, second.mask))
+    if first.profile != second.profile:
+        return False
+    return all((a ^ b) & m & n == 0 for a, b, m, n in zip(first.value[:7], second.value[:7], first.mask[:7],
+                                                           second.mask[:7]))
 
 
 def key_in_megaflow(megaflow, rng):
-    return Key(*((v & m) | (rng.getrandbits(w) & ~m) for v, m, w in zip(megaflow.value, megaflow.mask, FIELD_WIDTHS)))
+    fields = ((v & m) | (rng.getrandbits(w) & ~m) for v, m, w in zip(megaflow.value, megaflow.mask, FIELD_WIDTHS))
+    return Key(*fields, profile=megaflow.profile)
 
 
 def key_beside_megaflow(megaflow, rng):
