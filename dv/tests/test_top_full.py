@@ -2,6 +2,9 @@ import random
 
 import pyuvm
 
+from dv.builder import Builder
+from dv.gen.keys import traffic
+from dv.gen.profiles import generate_mixed
 from dv.gen.table1 import table1_build, table1_keys
 from dv.model import Key, Lengths, Node, NodeKind, OverflowEntry, Rule, node_write, ovf_write, slot_write
 from dv.model import regs as regmap
@@ -101,6 +104,62 @@ class FullSizeReadTest(EryTest):
         bench.check(not buffers.outstanding() and sum(buffers.checked.values()) == 4 * len(places),
                     f"reads checked: {buffers.summary()}")
         self.logger.info("reads checked by kind: %s", buffers.summary())
+
+
+@pyuvm.test()
+class FullSizeProfileTest(EryTest):
+    """Full-size configuration: a small forest of IP, Ethernet-only and tunnel-outer megaflows, keys of
+    every profile in both lanes among flow rewrites, every answer as the model gives it and every key at
+    the fixed latency."""
+
+    budget = 20_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        bench.check(env.size == 0, f"this test runs at the full size, SIZE is {env.size}")
+        await env.ring.configure()
+        rules = [rule for rule_set in generate_mixed(seed=env.seed, target_rules=150, max_flows=env.cfg.flows,
+                                                     mixes=("acl", "eth", "tunnel"))
+                 for rule in rule_set.rules]
+        builder = Builder(env.cfg)
+        result = builder.build(rules)
+        await env.load(result.commands)
+        placed = [entry[0] for entry in result.placed]
+        profiles = {rule.profile for rule in placed}
+        bench.check(profiles == {0, 1, 2}, f"the forest holds rules of profiles {sorted(profiles)}")
+
+        keys = traffic(placed, 300, seed=env.seed, profiles=(0, 1, 2, 3))
+        for board in env.scoreboards:
+            board.kept = []
+        for lane in range(2):
+            env.push_keys(keys, lane)
+        rng = random.Random(env.seed)
+        for _ in range(20):
+            index = rng.randrange(len(placed))
+            old = placed[index]
+            moved = Rule(rng.randrange(1, env.cfg.flows), old.value, old.lengths, old.profile)
+            if moved not in builder.rule_id:
+                env.submit(builder.rewrite(old, moved).commands)
+                placed[index] = moved
+        await env.drain()
+
+        for board in env.scoreboards:
+            board.check_answers()
+            seen = board.latencies.values
+            hits = {}
+            for record, res in board.kept:
+                if res.status == 1:
+                    hits[record.profile] = hits.get(record.profile, 0) + 1
+            board.kept = None
+            self.logger.info("measured: lane %d full-size latency %s over %d keys, hits by profile %s", board.lane,
+                             sorted(seen), board.results, sorted(hits.items()))
+            bench.check(board.results == len(keys), f"lane {board.lane}: {board.results} results for {len(keys)} keys")
+            bench.check(list(seen) == [env.latency],
+                        f"lane {board.lane}: latencies {sorted(seen)}, expected only {env.latency}")
+            bench.check(all(hits.get(profile) for profile in (0, 1, 2)),
+                        f"lane {board.lane}: hits by profile {sorted(hits.items())}")
+        bench.check(env.latency <= LATENCY_LIMIT, f"latency {env.latency} above {LATENCY_LIMIT}")
+        await env.check_final_stamp()
 
 
 # the largest batch is 64 tokens at this size, against 16 in the update suite
