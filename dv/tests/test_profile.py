@@ -19,7 +19,6 @@ from dv.tests.test_top import answers_by_stamp, verdict_name
 from dv.tests.test_update import LANES, UpdateTest
 
 PROFILES = (0, 1, 2, 3)
-PROFILE_OTHER = 3
 LEAF_ROOT = Node(NodeKind.LEAF, 0, 0, 0)
 MISS = (0, 0, 0)
 CONFLICT = (2, 2, 0)
@@ -140,7 +139,7 @@ class ProfileTest(UpdateTest):
         self.logger.info("keys checked by stamp: %s",
                          sorted((stamp, len(groups)) for stamp, groups in seen.items()))
 
-    # the stamps at which a step is complete
+    # the first stamp and every stamp at which an answer changes
     @staticmethod
     def boundaries(table):
         stamps = sorted(table)
@@ -422,7 +421,8 @@ class ProfileReadBackTest(ProfileTest):
         bench = env.bench
         await env.ring.configure()
         buffers = ReadBuffers(env)
-        await env.load([node_write(0, 0, 0, Node(NodeKind.LEAF, 0, 0, 3)), node_write(1, 0, 0, Node(NodeKind.LEAF, 0, 0, 4))])
+        await env.load([node_write(0, 0, 0, Node(NodeKind.LEAF, 0, 0, 3)),
+                        node_write(1, 0, 0, Node(NodeKind.LEAF, 0, 0, 4))])
         rule = Rule(0x21, Key(ctx=0x11, src_port=0x2222), Lengths(ctx=32, src_port=16), PROFILE_ETH)
         entry = OverflowEntry(1, 0x23, pack_key(Key(src_port=0x3333)), pack_key(Key(src_port=0xFFFF)),
                               PROFILE_TUNNEL)
