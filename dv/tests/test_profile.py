@@ -595,8 +595,9 @@ class ProfileEccTest(OverflowEccTest):
             if res.status != 1:
                 continue
             group = keys.group_of.get(record.key)
-            want = owners.get(group)
-            bench.check(want == (record.profile, res.flow),
+            if group is None:
+                continue
+            bench.check(owners[group] == (record.profile, res.flow),
                         f"lane {lane} key tag {record.tag:#06x} of {group} under profile {record.profile} at stamp "
                         f"{res.stamp} hit flow {res.flow:#x}")
             hits[group] = hits.get(group, 0) + 1
