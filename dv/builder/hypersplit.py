@@ -2,7 +2,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from dv.model.formats import NUM_DIMS
+from dv.model.formats import DIM_PROFILE, NUM_DIMS
 
 
 @dataclass(frozen=True)
@@ -37,8 +37,14 @@ def choose_split(ids, lo, hi):
     Every dimension gets its weighted-median cutpoint; rules that straddle it are kicked. The
     dimension with the fewest kicks wins, then the better balance, then the lower code.
     """
+    # Rules of different profiles give their containers different meanings, so they are parted on the
+    # profile first. The profile is matched exactly and never kicks.
+    if lo[ids, DIM_PROFILE].min() != lo[ids, DIM_PROFILE].max():
+        dims = (DIM_PROFILE,)
+    else:
+        dims = range(NUM_DIMS)
     best = None
-    for dim in range(NUM_DIMS):
+    for dim in dims:
         rule_lo = lo[ids, dim]
         rule_hi = hi[ids, dim]
         threshold = weighted_median(rule_lo, rule_hi)

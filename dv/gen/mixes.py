@@ -11,6 +11,7 @@ WELL_KNOWN_PORTS = (22, 53, 80, 123, 179, 443, 3306, 4789, 5432, 6379, 8080, 844
 # port masks with one or two holes, as a controller writes them for sparse port sets
 HOLED_PORT_MASKS = (0xFEFF, 0xFFBF, 0xFFF7, 0xDFFF, 0xFDFE, 0xF7EF)
 PROTOCOLS = (6, 17, 1)
+CONTEXT_TAG_MASK = 0xC0000000
 
 
 @dataclass(frozen=True)
@@ -133,20 +134,25 @@ class RuleSet:
         return sorted({rule.flow for rule in rules})
 
 
-def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0):
+def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0, context_tag=None):
     """Megaflows derived from a random policy as a vSwitch derives its cache, with fixed seeds.
 
     Packets, most of them aimed at a policy rule, are looked up in the policy; each gives the
     megaflow of the bits its lookup needed. Megaflows whose prefix expansion would exceed
-    max_expansion entries are skipped and counted.
+    max_expansion entries are skipped and counted. A `context_tag` (0 to 3) is placed in context
+    bits [31:30] of every tenant and megaflow, which keeps sets of different policies apart.
     """
     rng = random.Random(f"{mix}:{seed}")
     shape = MIXES[mix]
     maker = _PolicyMaker(shape, rng)
+    if context_tag is not None:
+        maker.tenants = [(tenant & 0x3FFF) | (context_tag << 14) for tenant in maker.tenants]
     count = rng.randint(*shape.policy_rules)
     priorities = rng.sample(range(1, 1000), count)
     policy = Policy([maker.rule(priority) for priority in priorities])
     always = (0xFFFFFFFF if shape.exact_context else 0, 0, 0, 0, 0, 0, 0)
+    if context_tag is not None:
+        always = (always[0] | CONTEXT_TAG_MASK,) + always[1:]
 
     def packet():
         return maker.packet(rng.choice(policy.rules[:-1]) if rng.random() < 0.8 else None)

@@ -258,16 +258,21 @@ def generate_profile(kind="eth", seed=1, target_rules=300, max_flows=1024, max_e
 
 def generate_mixed(seed=1, target_rules=600, max_flows=1024, mixes=("acl", "fw", "ipc", "eth", "tunnel"),
                    max_expansion=8):
-    """IP mixes, Ethernet-only and tunnel-outer megaflows in one set, with flow indices that do not repeat."""
+    """IP mixes, Ethernet-only and tunnel-outer megaflows in one set, with flow indices that do not repeat.
+
+    Each IP mix gets its own context tag, because megaflows of two policies can overlap.
+    """
     sets = []
     share = target_rules // len(mixes)
     flows = max_flows // len(mixes)
     first = 0
+    ip_sets = 0
     for mix in mixes:
         if mix in PROFILE_POLICIES:
             rule_set = generate_profile(mix, seed, share, flows, max_expansion, first)
         else:
-            rule_set = generate(mix, seed, share, flows, max_expansion, first)
+            rule_set = generate(mix, seed, share, flows, max_expansion, first, context_tag=ip_sets)
+            ip_sets += 1
         sets.append(rule_set)
         first += len(rule_set.megaflows)
     return sets

@@ -6,7 +6,9 @@ import time
 import numpy as np
 
 from dv.builder import Builder
-from dv.gen import generate, key_in_rule, random_key, table1_build, table1_keys, table1_rules, traffic
+from dv.gen import (generate, generate_mixed, generate_profile, key_in_rule, key_other_profile, random_key, table1_build,
+                    table1_keys, table1_rules, traffic)
+from dv.gen.split import key_in_megaflow, megaflows_overlap, overflow_entry
 from dv.model import (
     BUILD_COMPLETE,
     BUILD_NOW,
@@ -25,7 +27,10 @@ from dv.model import (
     Node,
     NodeKind,
     Opcode,
+    PROFILE_ETH,
+    PROFILE_TUNNEL,
     Result,
+    Rule,
     SlotData,
     check_command,
     node_write,
@@ -37,7 +42,7 @@ from dv.model import (
 )
 from dv.model.cases import complete_build_cases, sequence_cases, validator_cases
 from dv.model.units import expect_parse
-from dv.model.formats import OverflowEntry
+from dv.model.formats import DIM_PROFILE, OverflowEntry, pack_tuser
 from dv.model.host_writes import COMPLETION, READ_DATA, RECORD, HostWriteModel
 
 S = CmdStatus
@@ -361,6 +366,123 @@ def check_write_responses():
     expect_equal(model.irq_changes(), [(-1, 0), (14, 1), (26, 0)], "irq level")
 
 
+def check_profile_formats():
+    rng = random.Random(5)
+    slot = SlotData(1, 77, random_key(rng), Lengths(32, 48, 48, 16, 13, 0, 0), PROFILE_ETH)
+    expect_equal(SlotData.unpack(slot.pack()), slot, "slot data with a profile")
+    expect_equal(slot.pack() >> 393, PROFILE_ETH, "rule profile in data bits 394:393")
+    expect_equal(RULE_CODE.width, 405, "rule codeword width")
+    raw = slot_write(1, 2, 3, slot).to_bytes()
+    expect_equal(int.from_bytes(raw[12:16], "little") >> 17 & 3, PROFILE_ETH, "slot profile in dw3 18:17")
+    expect_equal(slot_write(1, 2, 3, slot).slot_data(), slot, "slot payload with a profile")
+    expect_equal(Command.from_bytes(raw).profile, PROFILE_ETH, "profile read back from dw3")
+    entry = OverflowEntry(1, 9, pack_key(random_key(rng)), pack_key(random_key(rng)), 3)
+    expect_equal(OverflowEntry.unpack(entry.pack()), entry, "overflow data with a profile")
+    expect_equal(entry.pack() >> 689, 3, "overflow profile in data bits 690:689")
+    expect_equal(OVF_CODE.width, 702, "overflow codeword width")
+    first, second = ovf_write(4, entry)
+    expect_equal(first.to_bytes()[14] >> 1 & 3, 3, "overflow profile in dw3 18:17")
+    expect_equal(pack_tuser(64, 0x1234, PROFILE_TUNNEL), 2 << 30 | 64 << 16 | 0x1234, "profile in tuser 31:30")
+    expect_equal(unpack_key(pack_key(Key(ctx=5, profile=2)), 2), Key(ctx=5, profile=2), "key with a profile")
+    for position, want in ((404, S.OK), (405, S.BAD_INJECT)):
+        command = slot_write(0, 0, 0, slot, inject=[position])
+        expect_equal(check_command(command, REDUCED, True), want, f"slot injection at {position}")
+    for position, want in ((701, S.OK), (702, S.BAD_INJECT)):
+        first, second = ovf_write(0, entry, inject=[3, position])
+        expect_equal(check_command(first, REDUCED, True, BUILD_COMPLETE, second), want,
+                     f"overflow injection at {position}")
+
+
+def check_profile_compare():
+    value = Key(dst_port=80, proto=6)
+    lengths = Lengths(dst_port=16, proto=8)
+    model = _strict_model()
+    leaf = Node(NodeKind.LEAF, 0, 0, 0)
+    commands = [node_write(0, 0, 0, leaf), slot_write(0, 0, 0, Rule(10, value, lengths, 0)),
+                slot_write(0, 0, 1, Rule(11, value, lengths, 1)),
+                slot_write(0, 0, 2, Rule(13, Key(), Lengths(), 3))]
+    _feed(model, commands)
+    stamp = model.token_count
+    for profile, want in ((0, (1, 0, 10)), (1, (1, 0, 11)), (2, (0, 0, 0)), (3, (1, 0, 13))):
+        answer = model.expect(value._replace(profile=profile), stamp)
+        expect_equal(answer.verdict(), want, f"slot compare of profile {profile}")
+    expect_equal(model.expect(Key(profile=2), stamp).verdict(), (0, 0, 0), "profile 2 misses every slot")
+    expect_equal(model.expect(Key(profile=3), stamp).verdict(), (1, 0, 13), "match-all slot of profile 3")
+
+    # one value in two profiles is no conflict
+    entry = OverflowEntry.of_fields(12, value, Key(dst_port=0xFFFF, proto=0xFF), profile=2)
+    _feed(model, ovf_write(0, entry))
+    stamp = model.token_count
+    for profile, want in ((0, (1, 0, 10)), (1, (1, 0, 11)), (2, (1, 0, 12)), (3, (1, 0, 13))):
+        answer = model.expect(value._replace(profile=profile, tclass=3), stamp)
+        expect_equal(answer.verdict(), want, f"overflow compare of profile {profile}")
+
+    # a profile split in the root sends each profile to its own leaf row
+    split = Node(NodeKind.SPLIT_LEAF, DIM_PROFILE, 1, 2)
+    _feed(model, [slot_write(0, 2, 0, Rule(14, value, lengths, 1)), slot_write(0, 3, 0, Rule(15, value, lengths, 3)),
+                  slot_write(0, 0, 1), slot_write(0, 0, 0), slot_write(0, 0, 2), node_write(0, 0, 0, split)])
+    stamp = model.token_count
+    for profile, want in ((0, (0, 0, 0)), (1, (1, 0, 14)), (2, (1, 0, 12)), (3, (1, 0, 15))):
+        answer = model.expect(value._replace(profile=profile), stamp)
+        expect_equal(answer.verdict(), want, f"profile split, profile {profile}")
+        expect_equal(answer.agree, True, f"profile split walk, profile {profile}")
+
+
+def _profile_splits(builder):
+    return [(tree, level, row, node) for tree, image in enumerate(builder.images)
+            for (level, row), node in image.nodes.items()
+            if node.kind in (NodeKind.SPLIT_NODE, NodeKind.SPLIT_LEAF) and node.dim == DIM_PROFILE]
+
+
+def check_profile_sets(key_count):
+    for kind in ("eth", "tunnel"):
+        megaflows = generate_profile(kind, 1, 300).megaflows
+        for index, first in enumerate(megaflows):
+            for second in megaflows[index + 1:]:
+                if megaflows_overlap(first, second):
+                    raise Failure(f"{kind}: megaflows {first.flow} and {second.flow} overlap")
+        expect_equal({len(megaflow.entries) for megaflow in megaflows}, {1}, f"{kind}: one entry per megaflow")
+    eth = generate_profile("eth", 1, 300).megaflows
+    tags = {}
+    for megaflow in eth:
+        tags.setdefault((megaflow.value.ctx, megaflow.value.src_addr, megaflow.value.dst_addr), {})[
+            megaflow.value.dst_port] = megaflow.flow
+    twins = [flows for flows in tags.values() if 0 in flows and 0x8000 in flows]
+    expect_equal(bool(twins) and all(flows[0] != flows[0x8000] for flows in twins), True,
+                 "untagged and VID 0 megaflows of one port and MAC pair are distinct flows")
+
+    for seed in (1, 2):
+        sets = generate_mixed(seed, 700)
+        megaflows = [megaflow for rule_set in sets for megaflow in rule_set.megaflows]
+        rules = [rule for rule_set in sets for rule in rule_set.rules]
+        expect_equal(len({megaflow.flow for megaflow in megaflows}), len(megaflows), "mixed set flow indices")
+        builder = Builder(REDUCED)
+        result = builder.build(rules)
+        splits = _profile_splits(builder)
+        if not splits:
+            raise Failure(f"mixed set {seed}: no node splits on the profile")
+        for tree, level, row, node in splits:
+            if node.threshold > 3:
+                raise Failure(f"mixed set {seed}: profile split at tree {tree} level {level} row {row}: {node}")
+        model = _strict_model()
+        _feed(model, result.commands)
+        placed = [entry[0] for entry in result.placed]
+        rng = random.Random(seed)
+        keys = traffic(placed, key_count, seed=seed, profiles=(0, 1, 2, 3))
+        keys += [key_other_profile(rule, rng) for rule in rng.sample(placed, 200)]
+        answers = model.expect_many(keys, [model.token_count] * len(keys))
+        if any(answer.status == 2 for answer in answers):
+            raise Failure(f"mixed set {seed}: error answer from a clean table")
+        placed_flows = {rule.flow for rule in placed}
+        for megaflow in megaflows:
+            probe = key_in_megaflow(megaflow, rng)
+            want = (1, 0, megaflow.flow) if megaflow.flow in placed_flows else (0, 0, 0)
+            expect_equal(model.expect(probe, model.token_count).verdict(), want, f"mixed set {seed}: {megaflow}")
+        hits = {profile: sum(1 for key, answer in zip(keys, answers) if key.profile == profile and answer.status)
+                for profile in range(3)}
+        expect_equal(all(hits.values()), True, f"mixed set {seed}: hits of every profile {hits}")
+
+
 def check_full_size(rule_count):
     rules = generate("acl", 7, rule_count, max_flows=FULL.flows).rules
     builder = Builder(FULL)
@@ -392,6 +514,9 @@ CHECKS = [
     ("ecc injection", check_ecc, {}),
     ("write responses", check_write_responses, {}),
     ("full size", check_full_size, {"rule_count": 3000}),
+    ("profile formats", check_profile_formats, {}),
+    ("profile compare", check_profile_compare, {}),
+    ("profile sets", check_profile_sets, {"key_count": 2000}),
 ]
 
 
