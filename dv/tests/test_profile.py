@@ -5,7 +5,7 @@ import pyuvm
 from dv.gen.keys import key_beside_rule, key_in_rule, random_key
 from dv.model import CmdStatus, Key, Lengths, Node, NodeKind, OverflowEntry, Rule, SlotData
 from dv.model import DIM_PROFILE, PROFILE_ETH, PROFILE_IP, PROFILE_TUNNEL
-from dv.model import map_write, node_write, nop, ovf_write, slot_write
+from dv.model import Opcode, map_write, node_write, nop, ovf_write, slot_write
 from dv.model import regs as regmap
 from dv.model.elog import LEVEL_LEAF, SOURCE_LOOKUP, SOURCE_SCRUB
 from dv.model.formats import OVF_PROFILE_LSB, RULE_PROFILE_LSB, pack_key, unpack_key
@@ -15,7 +15,7 @@ from dv.model.validate import READ_LEVEL_LEAF, READ_LEVEL_OVERFLOW, check_comman
 from dv.tb.readback import ReadBuffers
 from dv.tests.test_overflow import OverflowEccTest, chained, place_of
 from dv.tests.test_protect import check_log, location, until_corrected
-from dv.tests.test_top import answers_by_stamp, verdict_name
+from dv.tests.test_top import verdict_name
 from dv.tests.test_update import LANES, UpdateTest
 
 PROFILES = (0, 1, 2, 3)
@@ -75,6 +75,20 @@ def inside_entry(value, mask):
     def make(rng):
         return unpack_key(pack_key(value) & mask | rng.getrandbits(336) & ~mask & FULL_MASK)
     return make
+
+
+# Expected answers by stamp for a list of steps, each a list of commands and the answers once all of them
+# are in. An overflow write is one token for its two entries.
+def answers_by_stamp(start, first, steps):
+    table = {start: first}
+    stamp, answer = start, first
+    for commands, after in steps:
+        for command in commands:
+            if command.opcode != Opcode.OVF_MASK:
+                stamp += 1
+                table[stamp] = answer
+        table[stamp] = answer = after
+    return table
 
 
 def keep(env):
@@ -535,8 +549,8 @@ class ProfileNodeValidationTest(ProfileTest):
                     f"CMD_ERRORS rose by {rejected}, {len(cases) - accepted} commands were rejected")
         after = await self.probe_all(env, probes)
         bench.check(after == before, f"answers before the node writes {before}, after them {after}")
-        bench.check(before == [hit(rule.flow) if profile == rule.profile else MISS
-                               for rule in rules for profile in PROFILES], f"answers {before}")
+        bench.check(before == [hit(rules[profile].flow) for _ in rules for profile in PROFILES],
+                    f"answers {before}, each key should hit the rule of its own profile")
         await self.finish(env)
 
     async def probe_all(self, env, probes):
@@ -577,10 +591,12 @@ class ProfileEccTest(OverflowEccTest):
         entry_place = place_of(index)
         for positions in ([RULE_PROFILE_LSB], [RULE_PROFILE_LSB + 1]):
             codeword = RULE_CODE.inject(RULE_CODE.encode(SlotData.of_rule(rule).pack()), positions)
-            await self.single(env, [slot_write(0, row, slot, rule, inject=positions)], slot_place, codeword, 1, keys)
+            await self.single(env, [slot_write(0, row, slot, rule, inject=positions)], [slot_write(0, row, slot, rule)],
+                              slot_place, codeword, 1, keys)
         for positions in ([OVF_PROFILE_LSB], [OVF_PROFILE_LSB + 1]):
             codeword = OVF_CODE.inject(OVF_CODE.encode(entry.pack()), positions)
-            await self.single(env, ovf_write(index, entry, inject=positions), entry_place, codeword, 3, keys)
+            await self.single(env, ovf_write(index, entry, inject=positions), ovf_write(index, entry), entry_place,
+                              codeword, 3, keys)
 
         pair = [RULE_PROFILE_LSB, RULE_PROFILE_LSB + 1]
         await self.double(env, [slot_write(0, row, slot, rule, inject=pair)], [slot_write(0, row, slot, rule)],
@@ -605,7 +621,9 @@ class ProfileEccTest(OverflowEccTest):
         bench.check(hits.get("rule") and hits.get("entry"), f"hits by group {hits}")
         await env.check_final_stamp()
 
-    async def single(self, env, planted, place, codeword, cause, keys):
+    # The row is written clean once both lanes have corrected it, because the model's tables keep the
+    # planted codeword and would otherwise give cause 1 ahead of the next planted overflow entry.
+    async def single(self, env, planted, clean, place, codeword, cause, keys):
         bench = env.bench
         corrected, uncorrected = await env.ecc_counts()
         errors = [board.causes.get(cause, 0) for board in env.scoreboards]
@@ -629,6 +647,7 @@ class ProfileEccTest(OverflowEccTest):
         check_log(env, entries, dropped, expect_scrub=[location(SOURCE_SCRUB, 0, lane, place) for lane in LANES],
                   since=start)
         env.elog.reset()
+        await env.load(clean)
         env.offer(keys, 0.5)
 
     async def double(self, env, planted, clean, place, cause, keys):
