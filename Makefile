@@ -47,10 +47,10 @@ VERILATOR_WAIVERS := rtl/ery_pce.vlt
 VERILATOR_LINT_OPTIONS := -fno-dfg-peephole
 SLANG_WAIVERS := rtl/ery_pce.slang
 
-.PHONY: help lint elab test mutants model synth clean filelist
+.PHONY: help lint elab test mutants model builder-full synth clean filelist
 
 help:
-	@echo "targets: lint elab test coverage formal mutants release-top model synth pnr pnr-equiv gls clean"
+	@echo "targets: lint elab test coverage formal mutants release-top model builder-full synth pnr pnr-equiv gls clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator
@@ -122,6 +122,11 @@ mutants: $(if $(MUTANT_REUSE),test)
 # murphi models, outside CI
 model:
 	$(MAKE) -C dv/murphi
+
+# full-size forest builds of the Ethernet, tunnel and mixed sets, Python only
+builder-full:
+	@start=$$(date +%s); PYTHONPATH=$(CURDIR) $(PYTHON) -m dv.builder.full_size; status=$$?; \
+	$(call took,time: builder-full); exit $$status
 
 clean:
 	rm -rf $(BUILD)

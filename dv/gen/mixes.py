@@ -134,13 +134,15 @@ class RuleSet:
         return sorted({rule.flow for rule in rules})
 
 
-def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0, context_tag=None):
+def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0, context_tag=None,
+             patience=None):
     """Megaflows derived from a random policy as a vSwitch derives its cache, with fixed seeds.
 
     Packets, most of them aimed at a policy rule, are looked up in the policy; each gives the
     megaflow of the bits its lookup needed. Megaflows whose prefix expansion would exceed
     max_expansion entries are skipped and counted. A `context_tag` (0 to 3) is placed in context
-    bits [31:30] of every tenant and megaflow, which keeps sets of different policies apart.
+    bits [31:30] of every tenant and megaflow, which keeps sets of different policies apart. With
+    `patience`, the draw stops after that many packets in a row that give no new megaflow.
     """
     rng = random.Random(f"{mix}:{seed}")
     shape = MIXES[mix]
@@ -157,11 +159,12 @@ def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=
     def packet():
         return maker.packet(rng.choice(policy.rules[:-1]) if rng.random() < 0.8 else None)
 
-    megaflows, skipped = derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow)
+    megaflows, skipped = derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow,
+                               patience=patience)
     return RuleSet(mix, seed, policy, megaflows, skipped)
 
 
-def derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow, profile=0):
+def derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow, profile=0, patience=None):
     """Megaflows of the packets that `packet()` draws, with the bits of `always` added to every mask.
 
     Adding one fixed mask to every megaflow keeps them apart, because two packets that agree on a
@@ -172,8 +175,12 @@ def derive(policy, packet, always, target_rules, max_flows, max_expansion, first
     total = 0
     skipped = 0
     attempts = 0
+    idle = 0
     while total < target_rules and len(megaflows) < max_flows and attempts < 50 * target_rules:
         attempts += 1
+        idle += 1
+        if patience is not None and idle > patience:
+            break
         drawn = packet()
         _, mask = policy.lookup(drawn)
         mask = Key(*(m | a for m, a in zip(mask, always)))
@@ -188,6 +195,7 @@ def derive(policy, packet, always, target_rules, max_flows, max_expansion, first
         flow = first_flow + len(megaflows)
         megaflows.append(Megaflow(flow, value, mask, expand(flow, value, mask, profile), profile))
         total += size
+        idle = 0
     return megaflows, skipped
 
 

@@ -246,13 +246,14 @@ class TunnelPolicy:
 PROFILE_POLICIES = {"eth": (EthernetPolicy, PROFILE_ETH), "tunnel": (TunnelPolicy, PROFILE_TUNNEL)}
 
 
-def generate_profile(kind="eth", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0, **options):
+def generate_profile(kind="eth", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0,
+                     patience=None, **options):
     """Ethernet-only ("eth") or tunnel-outer ("tunnel") megaflows from a random policy, with fixed seeds."""
     make, profile = PROFILE_POLICIES[kind]
     rng = random.Random(f"{kind}:{seed}")
     source = make(rng, **options)
     megaflows, skipped = derive(source.policy, source.packet, source.always, target_rules, max_flows,
-                                max_expansion, first_flow, profile)
+                                max_expansion, first_flow, profile, patience)
     return RuleSet(kind, seed, source.policy, megaflows, skipped, source)
 
 
