@@ -28,7 +28,7 @@ def l2_set(seed):
 
 def tunnel_set(seed):
     return generate_profile("tunnel", seed, MEGAFLOWS, MEGAFLOWS, 1, local=4, remote_nets=8, vnis=16,
-                            exact_source=True)
+                            exact_source=True, exact_destination=True)
 
 
 # The IP mixes give what their small policies hold, and the two profiles fill the set up.
@@ -42,7 +42,7 @@ def mixed_set(seed):
     sets.append(generate_profile("eth", seed, left // 2, left // 2, 1, first, ports=16, vlans=8, hosts=96))
     first += len(sets[-1].megaflows)
     sets.append(generate_profile("tunnel", seed, MEGAFLOWS - first, MEGAFLOWS - first, 1, first, local=4,
-                                 remote_nets=8, vnis=16, exact_source=True))
+                                 remote_nets=8, vnis=16, exact_source=True, exact_destination=True))
     return sets
 
 

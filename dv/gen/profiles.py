@@ -3,8 +3,10 @@ from dataclasses import dataclass
 
 from dv.model.formats import PROFILE_ETH, PROFILE_TUNNEL, Key
 
+from .keys import random_key
 from .megaflow import Policy, PolicyRule, full_mask
 from .mixes import V4_MAPPED, RuleSet, derive, generate, prefix
+from .split import key_beside_megaflow, key_in_megaflow
 
 # Ethernet-only layout
 MAC_SHIFT = 80
@@ -175,19 +177,24 @@ class EthernetPolicy:
 
 
 class TunnelPolicy:
-    """A tunnel endpoint: local VTEP addresses, allowed remote subnets, VXLAN and Geneve, and VNIs.
+    """A tunnel endpoint: local VTEP addresses and subnets, allowed remote subnets, VXLAN and Geneve, and VNIs.
 
-    Every megaflow takes the VNI, the outer destination address and the UDP destination port exactly,
-    as a decapsulating switch does, and the outer source to the prefix of its remote subnet or
-    exactly.
+    Every megaflow takes the VNI and the UDP destination port exactly, as a decapsulating switch does,
+    and the outer addresses to the prefixes the policy looked at, or exactly when asked.
     """
 
-    def __init__(self, rng, local=4, remote_nets=6, vnis=16, exact_source=False, v6_share=0.2):
+    def __init__(self, rng, local=4, remote_nets=6, vnis=16, exact_source=False, exact_destination=False,
+                 v6_share=0.2):
         self.rng = rng
         self.exact_source = exact_source
+        self.exact_destination = exact_destination
         self.uplink = (rng.getrandbits(16) << 16) | 0xFF00
         self.v6_share = v6_share
-        self.local = [self._address(rng.random() < v6_share) for _ in range(local)]
+        # a local endpoint is one address or a subnet of them
+        self.local = []
+        for _ in range(local):
+            length = rng.choice((128, 128, 124, 120))
+            self.local.append((self._address(rng.random() < v6_share) & prefix(128, length), length))
         self.remote = []
         for _ in range(remote_nets):
             v6 = rng.random() < v6_share
@@ -209,14 +216,14 @@ class TunnelPolicy:
         for net, length in rng.sample(self.remote, 2):
             rules.append(_rule(priority, src_addr=(net | rng.getrandbits(128 - length), prefix(128, min(128, length + 4)))))
             priority -= 1
-        for address in self.local:
+        for address, length in self.local:
             for port in TUNNEL_PORTS:
                 for vni in rng.sample(self.vnis, len(self.vnis) // 2):
                     high, low = vni_fields(vni)
-                    rules.append(_rule(priority, dst_addr=(address, full_mask(128)), dst_port=(port, 0xFFFF),
+                    rules.append(_rule(priority, dst_addr=(address, prefix(128, length)), dst_port=(port, 0xFFFF),
                                        src_port=(high, 0xFFFF), proto=(low, 0xFF)))
                     priority -= 1
-                rules.append(_rule(priority, dst_addr=(address, full_mask(128)), dst_port=(port, 0xFFFF)))
+                rules.append(_rule(priority, dst_addr=(address, prefix(128, length)), dst_port=(port, 0xFFFF)))
                 priority -= 1
         for net, length in self.remote:
             rules.append(_rule(priority, src_addr=(net, prefix(128, length))))
@@ -227,7 +234,8 @@ class TunnelPolicy:
     @property
     def always(self):
         source = full_mask(128) if self.exact_source else 0
-        return (full_mask(32), source, full_mask(128), 0xFFFF, 0xFFFF, 0xFF, 0)
+        destination = full_mask(128) if self.exact_destination else 0
+        return (full_mask(32), source, destination, 0xFFFF, 0xFFFF, 0xFF, 0)
 
     def packet(self):
         rng = self.rng
@@ -236,11 +244,46 @@ class TunnelPolicy:
             source = net | rng.getrandbits(128 - length)
         else:
             source = self._address(rng.random() < self.v6_share)
-        destination = rng.choice(self.local) if rng.random() < 0.9 else self._address(False)
+        if rng.random() < 0.9:
+            address, length = rng.choice(self.local)
+            destination = address | rng.getrandbits(128 - length) if length < 128 else address
+        else:
+            destination = self._address(False)
         vni = rng.choice(self.vnis) if rng.random() < 0.9 else rng.randrange(1 << 24)
         port = rng.choice(TUNNEL_PORTS) if rng.random() < 0.95 else rng.getrandbits(16)
         high, low = vni_fields(vni)
         return Key(self.uplink, source, destination, high, port, low, rng.getrandbits(8), PROFILE_TUNNEL)
+
+
+def random_profile_key(rng, profile):
+    """A random key in the container layout of its profile, with the unused container bits zero."""
+    if profile == PROFILE_ETH:
+        return Key(rng.getrandbits(32), mac_field(rng.getrandbits(48)), mac_field(rng.getrandbits(48)),
+                   rng.choice(ETHERTYPES), rng.choice((0, vlan_tag(rng.randrange(4096), rng.randrange(8)))),
+                   *(divmod(rng.choice((0, vlan_tag(rng.randrange(4096), rng.randrange(8)))), 256)), PROFILE_ETH)
+    return random_key(rng, profile)
+
+
+def profile_keys(megaflows, count, seed=1, weights=(0.5, 0.15, 0.15, 0.2)):
+    """Keys for a set of megaflows of several profiles: inside one, one bit beside one, inside one but of
+    another profile, and random in the layout of a profile that the set holds."""
+    rng = random.Random(seed)
+    profiles = sorted({megaflow.profile for megaflow in megaflows}) or [0]
+    keys = []
+    for _ in range(count):
+        choice = rng.choices(range(4), weights)[0]
+        if choice == 3 or not megaflows:
+            keys.append(random_profile_key(rng, rng.choice(profiles)))
+            continue
+        megaflow = rng.choice(megaflows)
+        if choice == 0:
+            keys.append(key_in_megaflow(megaflow, rng))
+        elif choice == 1:
+            keys.append(key_beside_megaflow(megaflow, rng))
+        else:
+            key = key_in_megaflow(megaflow, rng)
+            keys.append(key._replace(profile=rng.choice([p for p in range(4) if p != megaflow.profile])))
+    return keys
 
 
 PROFILE_POLICIES = {"eth": (EthernetPolicy, PROFILE_ETH), "tunnel": (TunnelPolicy, PROFILE_TUNNEL)}

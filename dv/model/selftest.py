@@ -6,8 +6,8 @@ import time
 import numpy as np
 
 from dv.builder import Builder
-from dv.gen import (generate, generate_mixed, generate_profile, key_in_rule, key_other_profile, random_key, table1_build,
-                    table1_keys, table1_rules, traffic)
+from dv.gen import (generate, generate_mixed, generate_profile, key_in_rule, key_other_profile, profile_keys, random_key,
+                    table1_build, table1_keys, table1_rules, traffic)
 from dv.gen.split import key_in_megaflow, megaflows_overlap, overflow_entry
 from dv.model import (
     BUILD_COMPLETE,
@@ -454,8 +454,13 @@ def check_profile_sets(key_count):
     for seed in (1, 2):
         sets = generate_mixed(seed, 700)
         megaflows = [megaflow for rule_set in sets for megaflow in rule_set.megaflows]
-        rules = [rule for rule_set in sets for rule in rule_set.rules]
         expect_equal(len({megaflow.flow for megaflow in megaflows}), len(megaflows), "mixed set flow indices")
+        # every few megaflows goes to the overflow table, so that its entries hold all three profiles
+        overflow = megaflows[len(megaflows) // (2 * REDUCED.ovf_entries)::len(megaflows) // REDUCED.ovf_entries]
+        overflow = overflow[:REDUCED.ovf_entries]
+        expect_equal({megaflow.profile for megaflow in overflow}, {0, 1, 2}, "profiles in the overflow table")
+        in_overflow = {megaflow.flow for megaflow in overflow}
+        rules = [rule for megaflow in megaflows if megaflow.flow not in in_overflow for rule in megaflow.entries]
         builder = Builder(REDUCED)
         result = builder.build(rules)
         splits = _profile_splits(builder)
@@ -466,14 +471,17 @@ def check_profile_sets(key_count):
                 raise Failure(f"mixed set {seed}: profile split at tree {tree} level {level} row {row}: {node}")
         model = _strict_model()
         _feed(model, result.commands)
+        for index, megaflow in enumerate(overflow):
+            _feed(model, ovf_write(index, overflow_entry(megaflow)))
         placed = [entry[0] for entry in result.placed]
         rng = random.Random(seed)
         keys = traffic(placed, key_count, seed=seed, profiles=(0, 1, 2, 3))
         keys += [key_other_profile(rule, rng) for rule in rng.sample(placed, 200)]
+        keys += profile_keys(megaflows, key_count // 2, seed)
         answers = model.expect_many(keys, [model.token_count] * len(keys))
         if any(answer.status == 2 for answer in answers):
             raise Failure(f"mixed set {seed}: error answer from a clean table")
-        placed_flows = {rule.flow for rule in placed}
+        placed_flows = {rule.flow for rule in placed} | in_overflow
         for megaflow in megaflows:
             probe = key_in_megaflow(megaflow, rng)
             want = (1, 0, megaflow.flow) if megaflow.flow in placed_flows else (0, 0, 0)
