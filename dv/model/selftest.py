@@ -37,12 +37,14 @@ from dv.model import (
     nop,
     ovf_write,
     pack_key,
+    read,
     slot_write,
     unpack_key,
 )
 from dv.model.cases import complete_build_cases, sequence_cases, validator_cases
 from dv.model.units import expect_parse
 from dv.model.formats import DIM_PROFILE, OverflowEntry, pack_tuser
+from dv.model.readback import expect_read, split_image
 from dv.model.host_writes import COMPLETION, READ_DATA, RECORD, HostWriteModel
 
 S = CmdStatus
@@ -391,6 +393,20 @@ def check_profile_formats():
         first, second = ovf_write(0, entry, inject=[3, position])
         expect_equal(check_command(first, REDUCED, True, BUILD_COMPLETE, second), want,
                      f"overflow injection at {position}")
+
+    # read-back images hold the profile and the top check bits
+    model = Model(REDUCED, inject_en=True)
+    _feed(model, [slot_write(1, 2, 3, slot, inject=[404]), *ovf_write(4, entry, inject=[701]),
+                  read(1, 12, 2, 3, 0, 0x1000), read(0, 15, 4, 0, 1, 0x2000)])
+    state = model.state_at(2)
+    slot_image = expect_read(state, model.tokens[2])
+    slot_data, slot_status = split_image(slot_image.data)
+    expect_equal((slot_data, slot_status), (RULE_CODE.encode(slot.pack()) ^ 1 << 404, 1), "slot read-back image")
+    expect_equal(slot_data >> 393 & 3, PROFILE_ETH, "slot read-back profile")
+    overflow_image = expect_read(model.state_at(3), model.tokens[3])
+    overflow_data, overflow_status = split_image(overflow_image.data)
+    expect_equal((len(overflow_image.data), overflow_data, overflow_status),
+                 (128, OVF_CODE.encode(entry.pack()) ^ 1 << 701, 1), "overflow read-back image")
 
 
 def check_profile_compare():
