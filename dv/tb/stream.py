@@ -3,7 +3,7 @@ from bisect import bisect_left
 from collections import deque
 from dataclasses import dataclass, field
 
-from dv.model.formats import TUSER_LENGTH_SHIFT, Key, pack_key, pack_tuser
+from dv.model.formats import Key, pack_key, pack_tuser
 
 from .bench import Agent, Port
 
@@ -72,7 +72,7 @@ class KeySource(Agent):
         self.tdata.set(0)
         self.tuser.set(0)
 
-    # the profile goes to tuser [31:30]; it is the key's own unless given
+    # tuser carries the key's own profile unless another is given
     def push(self, key, length=64, profile=None):
         if profile is None:
             profile = getattr(key, "profile", 0)
