@@ -139,6 +139,8 @@ def run_set(name, sets, seed, log, generated=0.0):
     result = builder.build(entries, drop_partial_flows=False)
     seconds["build"] = time.time() - start
     deepest, profile_splits = check_fit(builder, result)
+    if len({megaflow.profile for megaflow in megaflows}) > 1 and not profile_splits:
+        raise Failure(f"{name}: the trees hold several profiles but no node splits on the profile")
 
     # whole megaflows left over go to the overflow table
     unplaced_flows = {rule.flow for rule in result.unplaced}
