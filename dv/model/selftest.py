@@ -6,8 +6,8 @@ import time
 import numpy as np
 
 from dv.builder import Builder
-from dv.gen import (generate, generate_mixed, generate_profile, key_in_rule, key_other_profile, random_key, table1_build,
-                    table1_keys, table1_rules, traffic)
+from dv.gen import (generate, generate_mixed, generate_profile, key_in_rule, key_other_profile, profile_keys, random_key,
+                    table1_build, table1_keys, table1_rules, traffic)
 from dv.gen.split import key_in_megaflow, megaflows_overlap, overflow_entry
 from dv.model import (
     BUILD_COMPLETE,
@@ -37,12 +37,14 @@ from dv.model import (
     nop,
     ovf_write,
     pack_key,
+    read,
     slot_write,
     unpack_key,
 )
 from dv.model.cases import complete_build_cases, sequence_cases, validator_cases
 from dv.model.units import expect_parse
 from dv.model.formats import DIM_PROFILE, OverflowEntry, pack_tuser
+from dv.model.readback import expect_read, split_image
 from dv.model.host_writes import COMPLETION, READ_DATA, RECORD, HostWriteModel
 
 S = CmdStatus
@@ -392,6 +394,20 @@ def check_profile_formats():
         expect_equal(check_command(first, REDUCED, True, BUILD_COMPLETE, second), want,
                      f"overflow injection at {position}")
 
+    # read-back images hold the profile and the top check bits
+    model = Model(REDUCED, inject_en=True)
+    _feed(model, [slot_write(1, 2, 3, slot, inject=[404]), *ovf_write(4, entry, inject=[701]),
+                  read(1, 12, 2, 3, 0, 0x1000), read(0, 15, 4, 0, 1, 0x2000)])
+    state = model.state_at(2)
+    slot_image = expect_read(state, model.tokens[2])
+    slot_data, slot_status = split_image(slot_image.data)
+    expect_equal((slot_data, slot_status), (RULE_CODE.encode(slot.pack()) ^ 1 << 404, 1), "slot read-back image")
+    expect_equal(slot_data >> 393 & 3, PROFILE_ETH, "slot read-back profile")
+    overflow_image = expect_read(model.state_at(3), model.tokens[3])
+    overflow_data, overflow_status = split_image(overflow_image.data)
+    expect_equal((len(overflow_image.data), overflow_data, overflow_status),
+                 (128, OVF_CODE.encode(entry.pack()) ^ 1 << 701, 1), "overflow read-back image")
+
 
 def check_profile_compare():
     value = Key(dst_port=80, proto=6)
@@ -454,8 +470,13 @@ def check_profile_sets(key_count):
     for seed in (1, 2):
         sets = generate_mixed(seed, 700)
         megaflows = [megaflow for rule_set in sets for megaflow in rule_set.megaflows]
-        rules = [rule for rule_set in sets for rule in rule_set.rules]
         expect_equal(len({megaflow.flow for megaflow in megaflows}), len(megaflows), "mixed set flow indices")
+        # every few megaflows goes to the overflow table, so that its entries hold all three profiles
+        overflow = megaflows[len(megaflows) // (2 * REDUCED.ovf_entries)::len(megaflows) // REDUCED.ovf_entries]
+        overflow = overflow[:REDUCED.ovf_entries]
+        expect_equal({megaflow.profile for megaflow in overflow}, {0, 1, 2}, "profiles in the overflow table")
+        in_overflow = {megaflow.flow for megaflow in overflow}
+        rules = [rule for megaflow in megaflows if megaflow.flow not in in_overflow for rule in megaflow.entries]
         builder = Builder(REDUCED)
         result = builder.build(rules)
         splits = _profile_splits(builder)
@@ -466,14 +487,17 @@ def check_profile_sets(key_count):
                 raise Failure(f"mixed set {seed}: profile split at tree {tree} level {level} row {row}: {node}")
         model = _strict_model()
         _feed(model, result.commands)
+        for index, megaflow in enumerate(overflow):
+            _feed(model, ovf_write(index, overflow_entry(megaflow)))
         placed = [entry[0] for entry in result.placed]
         rng = random.Random(seed)
         keys = traffic(placed, key_count, seed=seed, profiles=(0, 1, 2, 3))
         keys += [key_other_profile(rule, rng) for rule in rng.sample(placed, 200)]
+        keys += profile_keys(megaflows, key_count // 2, seed)
         answers = model.expect_many(keys, [model.token_count] * len(keys))
         if any(answer.status == 2 for answer in answers):
             raise Failure(f"mixed set {seed}: error answer from a clean table")
-        placed_flows = {rule.flow for rule in placed}
+        placed_flows = {rule.flow for rule in placed} | in_overflow
         for megaflow in megaflows:
             probe = key_in_megaflow(megaflow, rng)
             want = (1, 0, megaflow.flow) if megaflow.flow in placed_flows else (0, 0, 0)
