@@ -111,6 +111,22 @@ the named slot out of that register one cycle later. Once the data is replaced, 
 carries its lane. The root of every tree therefore marks a read that names its lane in the walk state,
 and the flag reaches the merger beside each tree's result.
 
+Key profiles
+------------
+
+A key carries a 2-bit profile that names the layout of its field containers (IP, Ethernet only, tunnel
+outer, and one left to software). The profile is a field of every rule slot and overflow entry and is
+compared exactly, so rules of different profiles never overlap and the classification and double-hit
+rules stay as they are. Admission takes the profile from ``tuser`` into the key slot, and it rides the
+key chain with the key.
+
+A node may split on the profile as dimension 13, zero-extended like the port fields, so a tree that holds
+several profiles can separate them near its root. It is one more input of the dimension multiplexer of
+the root and of every level. The leaf compares each slot's profile beside its seven prefix matches, and
+the overflow table compares each entry's profile beside its masked value, both in the cycle of the
+existing compare. The two bits sit above the valid bit in the rule and overflow formats, so the rule
+codeword grows to 405 bits and the overflow codeword to 702, with the same number of check bits.
+
 Admission and slot scheduling
 -----------------------------
 
@@ -149,9 +165,9 @@ one cycle behind the root. Overflow writes, initialization slots, level-15 read 
 act on the table there, and keys are compared there, so a key sees exactly the overflow writes ahead of
 it. The mask half of an overflow write is popped from the lane's mask side FIFO one slot earlier, as the
 token leaves admission, so the table write starts from registers. Read tokens and scrub reads are slots
-and never meet, so they share one 700-bit multiplexer into a capture register, from which the read-back
+and never meet, so they share one 702-bit multiplexer into a capture register, from which the read-back
 unit takes a read's codeword one cycle later. The multiplexer's one-hot select is decoded from the slot
-one position earlier and registered, because the decode and its fan-out to 128 entries of 700 bits do
+one position earlier and registered, because the decode and its fan-out to 128 entries of 702 bits do
 not fit the cycle of the multiplexer.
 
 The compare and the check take four cycles. Every partial result is registered from the table in the
@@ -212,7 +228,7 @@ write carries the token layout and is written by the stages exactly as a node or
 is not counted, stamped or sent to the command processor.
 
 The overflow table checks every entry in full for every key. The syndrome and parity trees of 128
-entries of 700 bits take about half a million XOR gates per lane, which is small beside the SRAM macros,
+entries of 702 bits take about half a million XOR gates per lane, which is small beside the SRAM macros,
 and they are cut into groups of 64 bits so that they fit the cycle beside the compare. A scrub read of an
 entry is decoded once more from the capture register over three cycles (partial syndromes, syndrome and
 parity, flip), on a copy of that register. A single error is corrected through the table's one write port
@@ -409,7 +425,7 @@ completion tag when its data arrives: from the named lane's read exit for tables
 the overflow table's capture for an overflow entry, or from the statistics unit for counters. The exit
 of an overflow or counter read is ignored. Filled entries are written in round-robin order, one at a
 time. The unit copies the entry into a write buffer, registers the syndromes of the row's SECDED code in
-the next cycle, because the 700-bit overflow code takes most of a cycle, and forms the status word and
+the next cycle, because the 702-bit overflow code takes most of a cycle, and forms the status word and
 the error-log events in the cycle after. These two steps sit in the decoder (``ery_read_back_decode``),
 and the write buffer's state machine steps it through them. A syndrome is correctable when the parity is odd and the check
 sum is at most the highest data column of the code. Every check bit's power of two lies below that
@@ -446,7 +462,7 @@ handshake. The parser (``ery_cmd_parse``) keeps the stage flow, the overflow pai
 the batch state and the encode stage. An OVF_WR leaves the input stage for a first-half register without
 waiting for the check stage, and the entry after it joins it there, so a pair enters the check stage as
 one command and overflow writes reach one token every two cycles while every other command keeps one a
-cycle. The 700-bit overflow codeword is too deep to encode in one cycle at 575 MHz. Its check bits are
+cycle. The 702-bit overflow codeword is too deep to encode in one cycle at 575 MHz. Its check bits are
 therefore computed in four parts on the way into the check stage, each over a quarter of the data with
 the rest held at zero, and the parts are XORed in the check stage beside the node and rule encoders. The
 token carries codeword bits [699:336] and the lane's mask side FIFO (``ery_ovf_mask_fifo``) bits [335:0].
@@ -496,13 +512,13 @@ count mostly sets the wiring and the output mux.
      - node codeword, 56 bits
    * - leaf slot (8 RAMs)
      - 1,280
-     - rule codeword, 403 bits
+     - rule codeword, 405 bits
    * - overflow
      - 128 entries per lane, in flops
-     - entry codeword, 700 bits
+     - entry codeword, 702 bits
    * - token FIFO
      - 128 per lane
-     - token, 443 bits
+     - token, 445 bits
    * - overflow mask FIFO
      - 64 per lane
      - mask half of an overflow write, 336 bits
