@@ -80,13 +80,16 @@ module ery_leaf_stage #(
   ery_pkg::rule_t rule[SLOTS];
   logic [SYNDROME_W-1:0] partial_syndrome[SLOTS][CHECK_GROUPS];
   logic [FIELDS-1:0] field_match[SLOTS];
+  logic [SLOTS-1:0] profile_match;
 
   walk_t walk_compare_q;
   logic check_q;
   logic [SLOTS-1:0] valid_q;
   logic [SYNDROME_W-1:0] partial_syndrome_q[SLOTS][CHECK_GROUPS];
   logic [FIELDS-1:0] field_match_q[SLOTS];
+  logic [SLOTS-1:0] profile_match_q;
   logic [FLOW_W-1:0] flow_q[SLOTS];
+  logic [SLOTS-1:0] slot_hit;
 
   walk_t walk_reduce_q;
   logic [SLOTS-1:0] slot_hit_q;
@@ -260,6 +263,8 @@ module ery_leaf_stage #(
         PREFIX_LEN_W'(rule[s].lens.tclass_len),
         TCLASS_W
     );
+
+    assign profile_match[s] = rule[s].profile == profile_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -280,6 +285,7 @@ module ery_leaf_stage #(
     if (read_q) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
         field_match_q[s] <= field_match[s];
+        profile_match_q[s] <= profile_match[s];
         flow_q[s] <= rule[s].flow;
       end
     end
@@ -317,7 +323,8 @@ module ery_leaf_stage #(
   always_comb begin
     hit_flow = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (valid_q[s] && (&field_match_q[s])) begin
+      slot_hit[s] = valid_q[s] && profile_match_q[s] && (&field_match_q[s]);
+      if (slot_hit[s]) begin
         hit_flow = hit_flow | flow_q[s];
       end
     end
@@ -332,7 +339,7 @@ module ery_leaf_stage #(
     end else begin
       walk_reduce_q <= walk_compare_q;
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        slot_hit_q[s] <= valid_q[s] && (&field_match_q[s]);
+        slot_hit_q[s] <= slot_hit[s];
       end
       slot_err_q <= slot_err;
       slot_uncorrectable_q <= {SLOTS{check_q}} & slot_uncorrectable;
@@ -476,8 +483,7 @@ module ery_leaf_stage #(
     token.last,
     token.batch_len,
     walk_reduce_q.walking,
-    walk_reduce_q.at_leaf,
-    profile_i
+    walk_reduce_q.at_leaf
   };
 
 `ifndef SYNTHESIS
@@ -528,6 +534,13 @@ module ery_leaf_stage #(
 
   flow_zero_unless_hit :
   assert property (@(posedge clk) disable iff (!rst_n) !tree_res_o.hit |-> tree_res_o.flow == '0);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_profile_checks
+    hit_only_in_own_profile :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_hit_q[s] |-> $past(
+        profile_match[s], 2
+    ));
+  end
 `endif
 
 endmodule
