@@ -8,6 +8,7 @@ module ery_leaf_stage_tb #(
     input  logic [        $bits(ery_pkg::slot_t)-1:0] slot_i,
     input  logic [        $bits(ery_pkg::walk_t)-1:0] walk_i,
     input  logic [                ery_pkg::KEY_W-1:0] key_i,
+    input  logic [            ery_pkg::PROFILE_W-1:0] profile_i,
     output logic [    $bits(ery_pkg::tree_res_t)-1:0] tree_res_o,
     output logic [ $bits(ery_pkg::scrub_check_t)-1:0] scrub_check_o,
     output logic [$bits(ery_pkg::read_capture_t)-1:0] read_capture_o
@@ -29,6 +30,7 @@ module ery_leaf_stage_tb #(
       .slot_i        (ery_pkg::slot_t'(slot_i)),
       .walk_i        (ery_pkg::walk_t'(walk_i)),
       .key_i         (ery_pkg::key_t'(key_i)),
+      .profile_i     (profile_i),
       .tree_res_o    (tree_res),
       .scrub_check_o (scrub_check),
       .read_capture_o(read_capture)

@@ -1,11 +1,12 @@
 import os
 import random
 from collections import Counter
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from dv.gen import generate, key_beside_rule, key_in_rule, random_key
+from dv.gen import generate, key_beside_rule, key_in_rule, key_other_profile, random_key
 from dv.model.commands import Opcode
 from dv.model.formats import EMPTY_SLOT, FIELD_WIDTHS, Key, Lengths, Rule, SlotData
 from dv.model.secded import RULE_CODE, EccState
@@ -17,7 +18,7 @@ LATENCY = 4
 # a scrub read's check is reported one cycle ahead of a key's tree result, and so is a read capture
 SCRUB_LATENCY = 3
 READ_LATENCY = 3
-# key_i trails slot_i and walk_i by one cycle, as the lane's key register does
+# key_i and profile_i trail slot_i and walk_i by one cycle, as the lane's key register does
 KEY_DELAY = int(os.environ.get("ERY_KEY_DELAY", "1"))
 NODE_WR = layouts.TOKEN_OPS[Opcode.NODE_WR]
 SLOT_WR = layouts.TOKEN_OPS[Opcode.SLOT_WR]
@@ -45,7 +46,7 @@ class LeafBench:
         self.edge = 0
         self.checked = 0
         self.keys = 0
-        self.key_line = [0] * (KEY_DELAY + 1)
+        self.key_line = [(0, 0)] * (KEY_DELAY + 1)
         self.outcomes = Counter()
 
     async def start(self):
@@ -59,9 +60,9 @@ class LeafBench:
         self.dut.walk_i.value = 0
         self.send_key(0)
 
-    def send_key(self, packed):
-        self.key_line = [packed] + self.key_line[:-1]
-        self.dut.key_i.value = self.key_line[-1]
+    def send_key(self, packed, profile=0):
+        self.key_line = [(packed, profile)] + self.key_line[:-1]
+        self.dut.key_i.value, self.dut.profile_i.value = self.key_line[-1]
 
     # stimulus items
 
@@ -79,8 +80,9 @@ class LeafBench:
     def contents(self, row):
         return self.rows.get(row, [(None, None)] * self.cfg.leaf_slots)
 
-    def lookup(self, key, row=None, ecc_err=False):
-        return ("key", key, row, ecc_err)
+    def lookup(self, key, row=None, ecc_err=False, want=None):
+        """A key on `row`; `want` is the test's own expectation, which must agree with the model's."""
+        return ("key", key, row, ecc_err, want)
 
     def scrub_read(self, row):
         return ("scrub", row)
@@ -184,14 +186,17 @@ class LeafBench:
             if item[1] < self.cfg.leaf_rows:
                 self.rows[item[1]] = [(EMPTY_SLOT, 0)] * self.cfg.leaf_slots
             return
-        _, key, row, ecc_err = item
+        _, key, row, ecc_err, own = item
         self.keys += 1
-        self.dut.slot_i.value = layouts.key_slot(key, tag=self.keys & 0xFFFF, stamp=self.keys)
-        self.send_key(layouts.pack_key(key))
+        self.dut.slot_i.value = layouts.key_slot(key, tag=self.keys & 0xFFFF, stamp=self.keys, profile=key.profile)
+        self.send_key(layouts.pack_key(key), key.profile)
         uncorrectable = bool(ecc_err) and self.keys % 2 == 1
         self.dut.walk_i.value = layouts.walk(at_leaf=row is not None, row=row or 0, ecc_err=ecc_err,
                                              err_level=1 if ecc_err else 0, err_uncorrectable=uncorrectable)
-        self.pending[sample_edge + LATENCY - 1] = (key, row, self.expected(key, row, ecc_err, uncorrectable))
+        want = self.expected(key, row, ecc_err, uncorrectable)
+        if own is not None and any(want.get(name) != value for name, value in own.items()):
+            raise CheckError(f"key {key} on row {row}: the model expects {want}, the test {own}")
+        self.pending[sample_edge + LATENCY - 1] = (key, row, want)
 
     def compare_scrub(self):
         # only the valid bit is reset, so the other fields are read only when a check is due
@@ -541,3 +546,126 @@ async def read_tokens_capture_raw_codewords(dut):
     dut._log.info("%d keys checked: %s", bench.checked, dict(bench.outcomes))
     if bench.outcomes["read"] < 400 or bench.outcomes["ecc"] < 20:
         raise CheckError(f"too few reads or errors: {dict(bench.outcomes)}")
+
+
+PROFILES = range(4)
+
+
+def miss():
+    return {"hit": 0, "conflict": 0}
+
+
+def hit(flow):
+    return {"hit": 1, "flow": flow, "conflict": 0}
+
+
+@cocotb.test()
+async def profile_selects_slot(dut):
+    """One container under two profiles, then under all four: a key hits only the slot of its own profile."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(18)
+    row = 5
+    value = random_key(rng)
+    lengths = Lengths(*(rng.randrange(width // 2, width + 1) for width in FIELD_WIDTHS))
+
+    # profiles 1 and 2 in slots 2 and 6, the others empty
+    pair = {1: Rule(21, value, lengths, 1), 2: Rule(22, value, lengths, 2)}
+    items = [bench.slot_write(bench.tree, row, slot, EMPTY_SLOT) for slot in range(bench.cfg.leaf_slots)]
+    items += [bench.slot_write(bench.tree, row, 2, SlotData.of_rule(pair[1])),
+              bench.slot_write(bench.tree, row, 6, SlotData.of_rule(pair[2]))]
+    for _ in range(4):
+        key = key_in_rule(pair[1], rng)
+        for profile in PROFILES:
+            want = hit(pair[profile].flow) if profile in pair else miss()
+            items.append(bench.lookup(key._replace(profile=profile), row, want=want))
+
+    # every profile in its own slot, with the same container bits
+    slots = {0: 0, 1: 3, 2: 4, 3: 7}
+    rules = {profile: Rule(40 + profile, value, lengths, profile) for profile in PROFILES}
+    items += [bench.slot_write(bench.tree, row, slots[profile], SlotData.of_rule(rules[profile]))
+              for profile in PROFILES]
+    items += [bench.slot_write(bench.tree, row, slot, EMPTY_SLOT) for slot in (2, 6)]
+    for _ in range(4):
+        key = key_in_rule(rules[0], rng)
+        items += [bench.lookup(key._replace(profile=profile), row, want=hit(rules[profile].flow))
+                  for profile in PROFILES]
+        items += [bench.lookup(key_other_profile(rules[profile], rng), row) for profile in PROFILES]
+
+    # a cleared slot takes only its own profile's keys away
+    items.append(bench.slot_write(bench.tree, row, slots[2], EMPTY_SLOT))
+    key = key_in_rule(rules[0], rng)
+    for profile in PROFILES:
+        want = miss() if profile == 2 else hit(rules[profile].flow)
+        items.append(bench.lookup(key._replace(profile=profile), row, want=want))
+    await bench.run(items)
+    if bench.outcomes != Counter(hit=43, miss=9):
+        raise CheckError(f"outcomes {dict(bench.outcomes)}, expected 43 hits and 9 misses")
+
+
+@cocotb.test()
+async def conflict_within_profile(dut):
+    """Two flows of one profile on a key still conflict; a slot of another profile neither adds nor hides one."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(19)
+    row = bench.cfg.leaf_rows - 2
+    value = random_key(rng)
+    wide = Lengths(ctx=8)
+    narrow = Lengths(ctx=16, src_port=4)
+    items = [bench.slot_write(bench.tree, row, slot, EMPTY_SLOT) for slot in range(bench.cfg.leaf_slots)]
+    items += [bench.slot_write(bench.tree, row, 1, SlotData.of_rule(Rule(31, value, wide, 3))),
+              bench.slot_write(bench.tree, row, 5, SlotData.of_rule(Rule(32, value, narrow, 3))),
+              bench.slot_write(bench.tree, row, 2, SlotData.of_rule(Rule(30, value, narrow, 0)))]
+    for _ in range(6):
+        key = key_in_rule(Rule(0, value, narrow, 3), rng)
+        items += [bench.lookup(key, row, want={"conflict": 1}),
+                  bench.lookup(key._replace(profile=0), row, want=hit(30)),
+                  bench.lookup(key._replace(profile=1), row, want=miss())]
+        # outside the narrow rule, inside the wide one: profile 3 alone hits
+        outside = key._replace(src_port=key.src_port ^ 0x8000)
+        items += [bench.lookup(outside, row, want=hit(31)),
+                  bench.lookup(outside._replace(profile=0), row, want=miss())]
+
+    # the same flow in both slots of profile 3 is one answer, not a conflict
+    items.append(bench.slot_write(bench.tree, row, 5, SlotData.of_rule(Rule(31, value, narrow, 3))))
+    key = key_in_rule(Rule(0, value, narrow, 3), rng)
+    items += [bench.lookup(key, row, want=hit(31)), bench.lookup(key._replace(profile=0), row, want=hit(30))]
+    await bench.run(items)
+    if bench.outcomes["conflict"] < 6:
+        raise CheckError(f"too few conflicts: {dict(bench.outcomes)}")
+
+
+def profile_items(bench, rng, pool, count, seen):
+    for _ in range(count):
+        row = rng.randrange(3)
+        if rng.random() < 0.35:
+            rule = replace(rng.choice(pool), profile=rng.choice(PROFILES))
+            yield bench.slot_write(bench.tree, row, rng.randrange(bench.cfg.leaf_slots), SlotData.of_rule(rule))
+            continue
+        written = [data.rule() for data, _ in bench.contents(row) if data is not None and data.valid]
+        pick = rng.random()
+        if written and pick < 0.5:
+            key = key_in_rule(rng.choice(written), rng)
+        elif written and pick < 0.8:
+            key = key_other_profile(rng.choice(written), rng)
+        else:
+            key = random_key(rng, rng.choice(PROFILES))
+        seen[key.profile] += 1
+        yield bench.lookup(key, row)
+
+
+@cocotb.test()
+async def random_profiles(dut):
+    """Random rules and keys of every profile on a few rows, with keys of a written rule under another profile."""
+    bench = LeafBench(dut)
+    await bench.start()
+    await bench.init_all()
+    rng = random.Random(20 + int(getattr(cocotb, "RANDOM_SEED", 0) or 0))
+    seen = Counter()
+    await bench.run(profile_items(bench, rng, rule_pool(bench.cfg, 20), 1500, seen))
+    dut._log.info("%d keys checked: %s, by profile %s", bench.checked, dict(bench.outcomes), dict(seen))
+    if min(seen[profile] for profile in PROFILES) < 50 or bench.outcomes["hit"] < 100 or bench.outcomes["miss"] < 100:
+        raise CheckError(f"too few keys of some kind: {dict(bench.outcomes)}, by profile {dict(seen)}")
