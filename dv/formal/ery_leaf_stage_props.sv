@@ -1,13 +1,14 @@
 module ery_leaf_stage_props #(
     parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input ery_pkg::slot_t                        slot_i,
-    input ery_pkg::walk_t                        walk_i,
-    input ery_pkg::key_t                         key_i,
-    input logic           [ ery_pkg::ROW_W-1:0] watch_row,
-    input logic           [ery_pkg::SLOT_W-1:0] watch_slot
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input ery_pkg::slot_t                          slot_i,
+    input ery_pkg::walk_t                          walk_i,
+    input ery_pkg::key_t                           key_i,
+    input logic           [ery_pkg::PROFILE_W-1:0] profile_i,
+    input logic           [    ery_pkg::ROW_W-1:0] watch_row,
+    input logic           [   ery_pkg::SLOT_W-1:0] watch_slot
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -32,6 +33,7 @@ module ery_leaf_stage_props #(
       .slot_i        (slot_i),
       .walk_i        (walk_i),
       .key_i         (key_i),
+      .profile_i     (profile_i),
       .tree_res_o    (tree_res_o),
       .scrub_check_o (scrub_check_o),
       .read_capture_o(read_capture_o)
