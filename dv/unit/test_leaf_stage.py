@@ -81,7 +81,7 @@ class LeafBench:
         return self.rows.get(row, [(None, None)] * self.cfg.leaf_slots)
 
     def lookup(self, key, row=None, ecc_err=False, want=None):
-        """A key on `row`; `want` is the test's own expectation, which must agree with the model's."""
+        """A key on `row`. The test's own expectation `want` must agree with the model's."""
         return ("key", key, row, ecc_err, want)
 
     def scrub_read(self, row):
@@ -606,7 +606,7 @@ async def profile_selects_slot(dut):
 
 @cocotb.test()
 async def conflict_within_profile(dut):
-    """Two flows of one profile on a key still conflict; a slot of another profile neither adds nor hides one."""
+    """Two flows of one profile on a key still conflict, and a slot of another profile neither adds nor hides one."""
     bench = LeafBench(dut)
     await bench.start()
     await bench.init_all()
@@ -624,7 +624,7 @@ async def conflict_within_profile(dut):
         items += [bench.lookup(key, row, want={"conflict": 1}),
                   bench.lookup(key._replace(profile=0), row, want=hit(30)),
                   bench.lookup(key._replace(profile=1), row, want=miss())]
-        # outside the narrow rule, inside the wide one: profile 3 alone hits
+        # outside the narrow rule and inside the wide one, profile 3 alone hits
         outside = key._replace(src_port=key.src_port ^ 0x8000)
         items += [bench.lookup(outside, row, want=hit(31)),
                   bench.lookup(outside._replace(profile=0), row, want=miss())]
