@@ -11,6 +11,7 @@ WELL_KNOWN_PORTS = (22, 53, 80, 123, 179, 443, 3306, 4789, 5432, 6379, 8080, 844
 # port masks with one or two holes, as a controller writes them for sparse port sets
 HOLED_PORT_MASKS = (0xFEFF, 0xFFBF, 0xFFF7, 0xDFFF, 0xFDFE, 0xF7EF)
 PROTOCOLS = (6, 17, 1)
+CONTEXT_TAG_MASK = 0xC0000000
 
 
 @dataclass(frozen=True)
@@ -122,6 +123,8 @@ class RuleSet:
     policy: Policy
     megaflows: list
     skipped: int
+    # the policy maker of a profile set, which also draws its packets
+    source: object = None
 
     @property
     def rules(self):
@@ -131,33 +134,57 @@ class RuleSet:
         return sorted({rule.flow for rule in rules})
 
 
-def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0):
+def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=8, first_flow=0, context_tag=None,
+             patience=None):
     """Megaflows derived from a random policy as a vSwitch derives its cache, with fixed seeds.
 
     Packets, most of them aimed at a policy rule, are looked up in the policy; each gives the
     megaflow of the bits its lookup needed. Megaflows whose prefix expansion would exceed
-    max_expansion entries are skipped and counted.
+    max_expansion entries are skipped and counted. A `context_tag` (0 to 3) is placed in context
+    bits [31:30] of every tenant and megaflow, which keeps sets of different policies apart. With
+    `patience`, the draw stops after that many packets in a row that give no new megaflow.
     """
     rng = random.Random(f"{mix}:{seed}")
     shape = MIXES[mix]
     maker = _PolicyMaker(shape, rng)
+    if context_tag is not None:
+        maker.tenants = [(tenant & 0x3FFF) | (context_tag << 14) for tenant in maker.tenants]
     count = rng.randint(*shape.policy_rules)
     priorities = rng.sample(range(1, 1000), count)
     policy = Policy([maker.rule(priority) for priority in priorities])
     always = (0xFFFFFFFF if shape.exact_context else 0, 0, 0, 0, 0, 0, 0)
+    if context_tag is not None:
+        always = (always[0] | CONTEXT_TAG_MASK,) + always[1:]
 
+    def packet():
+        return maker.packet(rng.choice(policy.rules[:-1]) if rng.random() < 0.8 else None)
+
+    megaflows, skipped = derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow,
+                               patience=patience)
+    return RuleSet(mix, seed, policy, megaflows, skipped)
+
+
+def derive(policy, packet, always, target_rules, max_flows, max_expansion, first_flow, profile=0, patience=None):
+    """Megaflows of the packets that `packet()` draws, with the bits of `always` added to every mask.
+
+    Adding one fixed mask to every megaflow keeps them apart, because two packets that agree on a
+    megaflow's bits still take the same path through the policy.
+    """
     megaflows = []
     seen = set()
     total = 0
     skipped = 0
     attempts = 0
+    idle = 0
     while total < target_rules and len(megaflows) < max_flows and attempts < 50 * target_rules:
         attempts += 1
-        aimed = rng.random() < 0.8
-        packet = maker.packet(rng.choice(policy.rules[:-1]) if aimed else None)
-        _, mask = policy.lookup(packet)
+        idle += 1
+        if patience is not None and idle > patience:
+            break
+        drawn = packet()
+        _, mask = policy.lookup(drawn)
         mask = Key(*(m | a for m, a in zip(mask, always)))
-        value = Key(*(p & m for p, m in zip(packet, mask)))
+        value = Key(*(p & m for p, m in zip(drawn, mask)))
         if (value, mask) in seen:
             continue
         seen.add((value, mask))
@@ -166,9 +193,10 @@ def generate(mix="acl", seed=1, target_rules=300, max_flows=1024, max_expansion=
             skipped += 1
             continue
         flow = first_flow + len(megaflows)
-        megaflows.append(Megaflow(flow, value, mask, expand(flow, value, mask)))
+        megaflows.append(Megaflow(flow, value, mask, expand(flow, value, mask, profile), profile))
         total += size
-    return RuleSet(mix, seed, policy, megaflows, skipped)
+        idle = 0
+    return megaflows, skipped
 
 
 def standard_sets(target_rules=300):
