@@ -154,7 +154,12 @@ module ery_ram_sp #(
     logic [ROWS-1:0] tile_ce;
     logic [COLS-1:0][TILE_W-1:0] wdata_cols;
     logic [COLS*TILE_W-1:0] tile_rdata[ROWS];
-    logic [ROWS-1:0] row_select_q;
+    logic [COLS*TILE_W-1:0] rdata_cols;
+
+    // one copy of the read row per column of macros, because a single copy drove every read-data bit
+    // (over 400 loads in a rule RAM) and set the slowest path of the leaf stage. keep stops synthesis
+    // from joining the copies.
+    (* keep *) logic [COLS-1:0][ROWS-1:0] row_select_q;
 
     assign full_addr = FULL_ADDR_W'(addr);
     assign macro_addr = full_addr[TILE_ADDR_W-1:0];
@@ -164,8 +169,10 @@ module ery_ram_sp #(
     // read row, one-hot for the output mux
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        for (int unsigned row = 0; row < ROWS; row++) begin
-          row_select_q[row] <= in_range && (row_sel == ROW_W'(row));
+        for (int unsigned col = 0; col < COLS; col++) begin
+          for (int unsigned row = 0; row < ROWS; row++) begin
+            row_select_q[col][row] <= in_range && (row_sel == ROW_W'(row));
+          end
         end
       end
     end
@@ -335,11 +342,16 @@ module ery_ram_sp #(
 
     // output mux
     always_comb begin
-      rdata = '0;
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        rdata |= {WIDTH{row_select_q[row]}} & tile_rdata[row][WIDTH-1:0];
+      rdata_cols = '0;
+      for (int unsigned col = 0; col < COLS; col++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          rdata_cols[col*TILE_W+:TILE_W] |= {TILE_W{row_select_q[col][row]}} &
+              tile_rdata[row][col*TILE_W+:TILE_W];
+        end
       end
     end
+
+    assign rdata = rdata_cols[WIDTH-1:0];
 
   end
 
