@@ -74,7 +74,7 @@ module ery_cmd_check #(
 
   function automatic cmd_bits_t ovf_reserved();
     return ~(common_field() | field(1, 23, 8) | field(2, 9, 0) | field(2, 25, 16) |
-             field(2, 31, 30) | field(3, 16, 0) | value_field());
+             field(2, 31, 30) | field(3, 18, 0) | value_field());
   endfunction
 
   function automatic cmd_bits_t mask_reserved();
@@ -87,7 +87,7 @@ module ery_cmd_check #(
 
   localparam cmd_bits_t NOP_RESERVED = ~common_field();
   localparam cmd_bits_t NODE_RESERVED = node_reserved();
-  localparam cmd_bits_t SLOT_RESERVED = slot_reserved();
+  localparam cmd_bits_t SLOT_RESERVED = slot_reserved() & ~field(3, 18, 17);
   localparam cmd_bits_t OVF_RESERVED = ovf_reserved();
   localparam cmd_bits_t MASK_RESERVED = mask_reserved();
   localparam cmd_bits_t MAP_RESERVED = ~(common_field() | field(4, MASK_W - 1, 0));
@@ -142,6 +142,7 @@ module ery_cmd_check #(
   logic [1:0] inject_count;
   logic [ery_pkg::FLOW_W-1:0] flow;
   logic flow_valid;
+  logic [ery_pkg::PROFILE_W-1:0] profile;
   ery_pkg::node_t node;
   ery_pkg::rule_t rule;
   ery_pkg::ovf_entry_t ovf_entry;
@@ -190,18 +191,21 @@ module ery_cmd_check #(
   assign inject_count = dw[2][31:30];
   assign flow = dw[3][15:0];
   assign flow_valid = dw[3][16];
+  assign profile = dw[3][18:17];
 
   assign node.kind = ery_pkg::node_kind_e'(dw[5][1:0]);
   assign node.dim = dw[5][7:4];
   assign node.threshold = dw[4];
   assign node.child = dw[5][26:16];
 
+  assign rule.profile = profile;
   assign rule.valid = flow_valid;
   assign rule.flow = flow;
   assign rule.value = cmd_q[VALUE_LSB+:KEY_W];
   assign rule.lens = cmd_q[LENS_LSB+:ery_pkg::LENS_W];
 
   assign mask_field = cmd_q[VALUE_LSB+:KEY_W];
+  assign ovf_entry.profile = profile;
   assign ovf_entry.valid = flow_valid;
   assign ovf_entry.flow = flow;
   assign ovf_entry.value = cmd_q[VALUE_LSB+:KEY_W];
@@ -241,6 +245,7 @@ module ery_cmd_check #(
     unique case (node.dim)
       ery_pkg::DIM_SRC_PORT, ery_pkg::DIM_DST_PORT: threshold_wide = |node.threshold[31:16];
       ery_pkg::DIM_PROTO, ery_pkg::DIM_TCLASS: threshold_wide = |node.threshold[31:8];
+      ery_pkg::DIM_PROFILE: threshold_wide = (node.threshold > ery_pkg::PROFILE_THRESH_MAX);
       default: threshold_wide = 1'b0;
     endcase
   end
@@ -281,7 +286,7 @@ module ery_cmd_check #(
         ery_pkg::NODE_EMPTY: checks.bad_node = |{node.dim, node.threshold, node.child};
         ery_pkg::NODE_LEAF:  checks.bad_node = |{node.dim, node.threshold};
         default: begin
-          checks.bad_node = (node.dim > ery_pkg::DIM_TCLASS) || threshold_wide
+          checks.bad_node = (node.dim > ery_pkg::DIM_PROFILE) || threshold_wide
               || (node.kind == ery_pkg::NODE_SPLIT_NODE && level == LAST_LEVEL);
         end
       endcase
@@ -423,6 +428,15 @@ module ery_cmd_check #(
   read_is_read_token :
   assert property (@(posedge clk) disable iff (!rst_n)
       loaded_q && checked.read |-> checked.token_op == ery_pkg::TOK_READ);
+
+  profile_only_in_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q && (dw[3][18:17] != '0) && !is_slot && !is_ovf |-> checks.reserved);
+
+  profile_split_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loaded_q && is_node && !checks.bad_node && node.dim == ery_pkg::DIM_PROFILE
+      |-> node.threshold <= ery_pkg::PROFILE_THRESH_MAX);
 `endif
 
 endmodule
