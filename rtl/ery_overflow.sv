@@ -235,6 +235,7 @@ module ery_overflow #(
       .rst_n    (rst_n),
       .key_valid(is_key),
       .key      (key),
+      .profile  (key_slot.profile),
       .entries  (entries),
       .bad      (bad_q),
       .res      (res_next)

@@ -4,13 +4,14 @@ module ery_overflow_match #(
     parameter logic [ery_pkg::OVF_R-1:0][ery_pkg::OVF_W-1:0] MASKS = '0,
     parameter logic [ery_pkg::OVF_R-1:0] LAST_COLUMN = '0
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic                                                       key_valid,
-    input  ery_pkg::key_t                                              key,
-    input  logic          [CFG.ovf_entries-1:0][ery_pkg::OVF_CW_W-1:0] entries,
-    input  logic          [CFG.ovf_entries-1:0]                        bad,
-    output tree_res_t                                                  res
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          key_valid,
+    input  ery_pkg::key_t                                                 key,
+    input  logic          [ery_pkg::PROFILE_W-1:0]                        profile,
+    input  logic          [   CFG.ovf_entries-1:0][ery_pkg::OVF_CW_W-1:0] entries,
+    input  logic          [   CFG.ovf_entries-1:0]                        bad,
+    output tree_res_t                                                     res
 );
 
   localparam int unsigned ENTRIES = CFG.ovf_entries;
@@ -88,7 +89,7 @@ module ery_overflow_match #(
     for (genvar group = 0; group < MATCH_GROUPS; group++) begin : g_match
       if (group == 0) begin : g_valid
         assign miss_part[entry][group] = (|differ[group*MATCH_GROUP_W+:MATCH_GROUP_W])
-            || !stored.valid;
+            || !stored.valid || (stored.profile != profile);
       end else begin : g_key
         assign miss_part[entry][group] = |differ[group*MATCH_GROUP_W+:MATCH_GROUP_W];
       end

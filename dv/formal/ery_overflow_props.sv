@@ -81,17 +81,19 @@ module ery_overflow_props #(
   end
 
   // every entry as the slots wrote it, in slot order, with the mask half taken at admission
-  ery_pkg::token_t               token;
-  ery_pkg::key_t                 key;
-  logic            [  ROW_W-1:0] init_row;
-  logic                          ovf_write;
-  logic                          is_key;
-  logic            [  KEY_W-1:0] mask_taken_q;
-  logic            [   CW_W-1:0] shadow_q       [ENTRIES];
-  logic            [ENTRIES-1:0] shadow_valid_q;
+  ery_pkg::token_t                          token;
+  ery_pkg::key_t                            key;
+  logic            [ery_pkg::PROFILE_W-1:0] profile;
+  logic            [             ROW_W-1:0] init_row;
+  logic                                     ovf_write;
+  logic                                     is_key;
+  logic            [             KEY_W-1:0] mask_taken_q;
+  logic            [              CW_W-1:0] shadow_q       [ENTRIES];
+  logic            [           ENTRIES-1:0] shadow_valid_q;
 
   assign token = ery_pkg::slot_token(slot_q);
   assign key = ery_pkg::slot_key(slot_q).key;
+  assign profile = ery_pkg::slot_key(slot_q).profile;
   assign init_row = ery_pkg::slot_init_row(slot_q);
   assign ovf_write = slot_q.kind == ery_pkg::SLOT_TOKEN && token.op == ery_pkg::TOK_OVF_WR;
   assign is_key = slot_q.kind == ery_pkg::SLOT_KEY;
@@ -127,7 +129,7 @@ module ery_overflow_props #(
     seen_as_written = 1'b1;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       shadow_entry[entry] = ery_pkg::ovf_entry_t'(shadow_q[entry][DATA_W-1:0]);
-      entry_hit[entry] = shadow_entry[entry].valid
+      entry_hit[entry] = shadow_entry[entry].valid && shadow_entry[entry].profile == profile
           && ((key ^ shadow_entry[entry].value) & shadow_entry[entry].mask) == '0;
       expect_hit = expect_hit || entry_hit[entry];
       if (shadow_valid_q[entry] && u_overflow.u_match.entries[entry] != shadow_q[entry]) begin
@@ -158,11 +160,12 @@ module ery_overflow_props #(
       // each overflow write takes one mask from the side FIFO as admission issues it
       mask_taken_at_admission : assert (mask_pop == admit_ovf_write);
 
-      // a key's compare takes every entry as the slots ahead of it wrote it, value and mask half
-      // alike, and nothing of the slots behind it
+      // a key's compare takes its own profile and every entry as the slots ahead of it wrote it,
+      // value and mask half alike, and nothing of the slots behind it
       compare_in_slot_order :
       assert (u_overflow.u_match.key_valid == is_key
-          && (!is_key || (u_overflow.u_match.key == key && seen_as_written)));
+          && (!is_key || (u_overflow.u_match.key == key && u_overflow.u_match.profile == profile
+          && seen_as_written)));
     end
   end
 
