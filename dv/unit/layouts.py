@@ -4,7 +4,8 @@ from dv.model.formats import KEY_WIDTH, pack_key
 ROW_W = 11
 LEVEL_W = 4
 FLOW_W = 16
-RULE_CW_W = 403
+PROFILE_W = 2
+RULE_CW_W = 405
 BATCH_LEN_W = 7
 SLOT_KIND_W = 3
 
@@ -38,7 +39,7 @@ TREE_RES = (("hit", 1), ("flow", FLOW_W), ("conflict", 1), ("ecc_err", 1), ("err
             ("err_row", ROW_W), ("err_slot", 3), ("err_uncorrectable", 1))
 SCRUB_CHECK = (("valid", 1), ("single", 8), ("uncorrectable", 8), ("fix", 1), ("fix_slot", 3),
                ("fix_codeword", RULE_CW_W))
-KEY_SLOT = (("key", KEY_WIDTH), ("length", 14), ("tag", 16), ("stamp", 32))
+KEY_SLOT = (("profile", PROFILE_W), ("key", KEY_WIDTH), ("length", 14), ("tag", 16), ("stamp", 32))
 CPL = (("cmd_id", 16), ("status", 8), ("opcode", 7), ("packets", 32), ("bytes", 64), ("batch_held", 1),
        ("batch_abort", 1))
 KEY_SLOT_W = sum(width for _, width in KEY_SLOT)
@@ -97,8 +98,9 @@ def slot(kind, payload=0):
     return (kind << PAYLOAD_W) | payload
 
 
-def key_slot(key, length=64, tag=0, stamp=0):
-    return slot(SLOT_KEY, pack_fields([(pack_key(key), KEY_WIDTH), (length, 14), (tag, 16), (stamp, 32)]))
+def key_slot(key, length=64, tag=0, stamp=0, profile=0):
+    return slot(SLOT_KEY, pack_fields([(profile, PROFILE_W), (pack_key(key), KEY_WIDTH), (length, 14), (tag, 16),
+                                       (stamp, 32)]))
 
 
 def token_slot(word):

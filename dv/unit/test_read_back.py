@@ -4,12 +4,10 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from dv.model.secded import EccState, Secded
+from dv.model.formats import FIELD_WIDTHS, Key, Lengths, OverflowEntry, SlotData
+from dv.model.secded import NODE_CODE, OVF_CODE, RULE_CODE, EccState, Secded
 from dv.unit.common import CheckError, configuration, read, start_clock
 
-NODE_CODE = Secded(49)
-RULE_CODE = Secded(393)
-OVF_CODE = Secded(689)
 COUNTER_CODE = Secded(129)
 
 ENTRIES = 4
@@ -22,8 +20,9 @@ OVERFLOW_LEVEL = 15
 READ_SOURCE = 2
 
 # packed widths of the package structs on the testbench ports
-TOKEN_EXIT_W = 3 + 7 + 403
-OVF_READ_W = 7 + 700
+TOKEN_EXIT_W = 3 + 7 + RULE_CODE.width
+OVF_READ_W = 7 + OVF_CODE.width
+EXIT_OP_LSB = 7 + RULE_CODE.width
 COUNTER_READ_W = 7 + 2 * 138
 
 
@@ -153,7 +152,7 @@ class ReadBackBench:
         # every port is quiet in the first cycle after reset
         await self.step()
 
-    def new_read(self, lane, level, errors=0, tree=None, row=None, slot=None):
+    def new_read(self, lane, level, errors=0, tree=None, row=None, slot=None, codeword=None):
         rng = self.rng
         tag = self.next_tag
         self.next_tag = (self.next_tag + 29) % TAGS
@@ -173,20 +172,24 @@ class ReadBackBench:
             read_op.payload = words[0] | (words[1] << 256)
             read_op.source = ("counter", (tag << 276) | (words[1] << 138) | words[0])
         elif level == OVERFLOW_LEVEL:
-            word = flip(OVF_CODE.encode(rng.getrandbits(689)), OVF_CODE.width, rng, errors)
+            if codeword is None:
+                codeword = OVF_CODE.encode(rng.getrandbits(OVF_CODE.k))
+            word = flip(codeword, OVF_CODE.width, rng, errors)
             read_op.classes[0] = row_class(OVF_CODE, word)
             read_op.payload = word
-            read_op.source = ("overflow", (tag << 700) | word)
+            read_op.source = ("overflow", (tag << OVF_CODE.width) | word)
         elif level == MAP_LEVEL:
             read_op.tree = tree
             read_op.payload = rng.getrandbits(9)
-            read_op.source = ("exit", (5 << 410) | (tag << 403) | read_op.payload)
+            read_op.source = ("exit", (5 << EXIT_OP_LSB) | (tag << RULE_CODE.width) | read_op.payload)
         else:
             code = RULE_CODE if level == LEAF_LEVEL else NODE_CODE
-            word = flip(code.encode(rng.getrandbits(code.k)), code.width, rng, errors)
+            if codeword is None:
+                codeword = code.encode(rng.getrandbits(code.k))
+            word = flip(codeword, code.width, rng, errors)
             read_op.classes[0] = row_class(code, word)
             read_op.payload = word
-            read_op.source = ("exit", (5 << 410) | (tag << 403) | word)
+            read_op.source = ("exit", (5 << EXIT_OP_LSB) | (tag << RULE_CODE.width) | word)
         return read_op
 
     async def issue(self, read_op, delay):
@@ -227,7 +230,7 @@ class ReadBackBench:
             if isinstance(item, tuple):
                 read_op = item[1]
                 if exits[read_op.lane] is None:
-                    exits[read_op.lane] = (5 << 410) | (read_op.tag << 403) | rng.getrandbits(64)
+                    exits[read_op.lane] = (5 << EXIT_OP_LSB) | (read_op.tag << RULE_CODE.width) | rng.getrandbits(64)
                     self.sources.remove(entry)
                 continue
             kind, value = item.source
@@ -392,6 +395,34 @@ async def every_table_clean_and_in_error(dut):
             await bench.issue(bench.new_read(0, level, positions), 5)
         await bench.issue(bench.new_read(0, COUNTER_LEVEL, (positions, [])), 5)
         await bench.drain()
+
+
+@cocotb.test()
+async def profile_bits_as_stored(dut):
+    """A rule slot and an overflow entry of each profile read back with their profile bits, clean and with
+    a single error on a profile bit."""
+    bench = await bench_of(dut, 7)
+    rng = bench.rng
+    checked = 0
+    for profile in range(4):
+        for lane in (0, 1):
+            value = Key(*(rng.getrandbits(width) for width in FIELD_WIDTHS))
+            slot_data = SlotData(1, rng.randrange(bench.cfg.flows), value, Lengths(32, 64, 0, 16, 0, 8, 0), profile)
+            entry = OverflowEntry(1, rng.randrange(1 << 16), rng.getrandbits(336), rng.getrandbits(336), profile)
+            rule_word = RULE_CODE.encode(slot_data.pack())
+            entry_word = OVF_CODE.encode(entry.pack())
+            if (rule_word >> 393) & 3 != profile or (entry_word >> 689) & 3 != profile:
+                raise CheckError(f"profile {profile} is not in codeword bits [394:393] and [690:689]")
+            for errors in (0, [393 + profile % 2]):
+                await bench.issue(bench.new_read(lane, LEAF_LEVEL, errors, codeword=rule_word), 4)
+                await bench.drain()
+                checked += 1
+            for errors in (0, [689 + profile % 2]):
+                await bench.issue(bench.new_read(lane, OVERFLOW_LEVEL, errors, codeword=entry_word), 4)
+                await bench.drain()
+                checked += 1
+    if bench.done != checked:
+        raise CheckError(f"{bench.done} reads finished, {checked} issued")
 
 
 @cocotb.test()
