@@ -13,7 +13,8 @@ from dv.model.validate import BUILD_COMPLETE
 from dv.model.commands import (CmdStatus, Command, Opcode, fence, flush, map_write, node_write, nop, ovf_write,
                                slot_write)
 from dv.model.commands import read as read_command
-from dv.model.formats import Lengths, Node, NodeKind, OverflowEntry, SlotData
+from dv.model.formats import Key, Lengths, Node, NodeKind, OverflowEntry, SlotData, pack_key, pack_lengths
+from dv.model.secded import NODE_CODE, OVF_CODE, RULE_CODE, Secded
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, read, reset, start_clock
 
@@ -71,6 +72,8 @@ class ParseBench:
         self.release_edges = []
         self.pushes_at_release = []
         self.completions_at_release = []
+        self.checked_tokens = []
+        self.checked_completions = []
 
     async def start(self):
         dut = self.dut
@@ -133,6 +136,7 @@ class ParseBench:
                 fields["row"] = want.row
         elif request is not None:
             raise CheckError(f"edge {self.edge}: read request with the token of command {want.cmd_id}")
+        self.checked_tokens.append((want.cmd_id, got, mask))
         wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
         if wrong:
             detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
@@ -199,6 +203,7 @@ class ParseBench:
         if wrong:
             detail = ", ".join(f"{name} {g:#x} (expected {w:#x})" for name, (g, w) in wrong.items())
             raise CheckError(f"edge {self.edge}: completion of command {want.cmd_id} (opcode {want.opcode:#x}): {detail}")
+        self.checked_completions.append((want.cmd_id, got["status"]))
         issued = sum(1 for c in self.model.completions[: self.completed + 1] if c.status == 0 and c.opcode in ISSUING)
         if self.committed < issued:
             raise CheckError(f"edge {self.edge}: command {want.cmd_id} completed before its token was committed")
@@ -349,8 +354,8 @@ def random_write(cfg, rng, pool):
     if rng.random() < 0.5:
         level = rng.randrange(cfg.levels + 1)
         kind = NodeKind(rng.randrange(4))
-        dim = rng.randrange(13)
-        threshold = rng.getrandbits((32, 32, 32, 32, 32, 32, 32, 32, 32, 16, 16, 8, 8)[dim])
+        dim = rng.randrange(14)
+        threshold = rng.getrandbits((32, 32, 32, 32, 32, 32, 32, 32, 32, 16, 16, 8, 8, 2)[dim])
         child = rng.randrange(cfg.rows(min(level + 1, cfg.levels)) - 1)
         if kind == NodeKind.EMPTY:
             node = Node()
@@ -363,6 +368,7 @@ def random_write(cfg, rng, pool):
         return node_write(rng.randrange(cfg.trees), level, rng.randrange(cfg.rows(level)), node)
     rule = rng.choice(pool)
     data = SlotData.of_rule(rule) if rng.random() < 0.85 else SlotData(0, 0, random_key(rng), Lengths())
+    data = SlotData(data.valid, data.flow, data.value, data.lengths, rng.randrange(4))
     return slot_write(rng.randrange(cfg.trees), rng.randrange(cfg.leaf_rows), rng.randrange(cfg.leaf_slots), data)
 
 
@@ -488,13 +494,13 @@ async def injection_positions(dut):
     rng = random.Random(22)
     pool = rule_pool(bench.cfg)
     commands = []
-    for width, make in ((56, lambda: random_write(bench.cfg, rng, pool)), (403, None)):
+    for width, make in ((NODE_CODE.width, lambda: random_write(bench.cfg, rng, pool)), (RULE_CODE.width, None)):
         for position in (0, 1, 48, 49, width - 8, width - 1, width):
             for second in (None, position, rng.randrange(width)):
                 while True:
                     command = make() if make else slot_write(0, rng.randrange(bench.cfg.leaf_rows),
                                                              rng.randrange(8), rng.choice(pool))
-                    if (command.opcode == Opcode.NODE_WR) == (width == 56):
+                    if (command.opcode == Opcode.NODE_WR) == (width == NODE_CODE.width):
                         break
                 inject = [position] if second is None else [position, second]
                 command.inject_count = len(inject)
@@ -742,7 +748,7 @@ async def random_batches(dut):
 
 def random_overflow(cfg, rng, cmd_id=0, chain=0, inject=None):
     entry = OverflowEntry(int(rng.random() < 0.9), rng.randrange(min(cfg.flows + (cfg.flows >> 4), 1 << 16)),
-                          rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS))
+                          rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS), rng.randrange(4))
     row = rng.randrange(cfg.ovf_entries + 2)
     return ovf_write(row, entry, cmd_id=cmd_id, chain=chain, inject=inject)
 
@@ -773,7 +779,7 @@ def random_read(cfg, rng, cmd_id=0):
 
 @cocotb.test()
 async def overflow_writes(dut):
-    """Overflow pairs alone and in batches, with injection at both ends of the 700-bit codeword."""
+    """Overflow pairs alone and in batches, with injection at both ends of the 702-bit codeword."""
     bench = ParseBench(dut)
     await bench.start()
     cfg = bench.cfg
@@ -793,7 +799,7 @@ async def overflow_writes(dut):
                 continue
             inject = None
             if rng.random() < 0.4:
-                positions = (0, 1, 335, 336, 688, 689, 698, 699, 700, rng.randrange(700))
+                positions = (0, 1, 335, 336, 688, 689, 690, 691, 700, 701, 702, rng.randrange(702))
                 inject = [rng.choice(positions) for _ in range(rng.choice((1, 2)))]
             pair = random_overflow(cfg, rng, cmd_id=cmd_id, chain=int(rng.random() < 0.4), inject=inject)
             if rng.random() < 0.05:
@@ -965,3 +971,177 @@ async def reset_between_pair_entries(dut):
     after = ParseBench(dut)
     after.queue([random_read(cfg, rng, cmd_id=0x200)] + random_overflow(cfg, rng, cmd_id=0x201) + [nop(0x202)])
     await after.drain()
+
+
+
+# rule and overflow data as the specification lays them out, to check the profile apart from the model's
+# packers
+SPEC_RULE_CODE = Secded(395)
+SPEC_OVF_CODE = Secded(691)
+PROFILE_SHIFT = 96 + 17
+ANY_TOKEN = "any token"
+
+
+def spec_rule_data(profile, valid, flow, value, lengths):
+    return (profile << 393) | (valid << 392) | (flow << 376) | (pack_key(value) << 40) | pack_lengths(lengths)
+
+
+def spec_ovf_data(profile, valid, flow, value, mask):
+    return (profile << 689) | (valid << 688) | (flow << 672) | (value << 336) | mask
+
+
+def with_profile(command, profile):
+    command.profile = profile
+    if (command.entry() >> PROFILE_SHIFT) & 3 != profile:
+        raise CheckError(f"profile {profile} is not in dw3 [18:17] of the command image")
+    return command
+
+
+def with_dw3_bit(command, bit):
+    command.extra |= 1 << (96 + bit)
+    return command
+
+
+async def run_directed(bench, cases):
+    """Feed (entries, status, codeword) cases and check every status and token against the values given.
+
+    A codeword of None means that the command leaves no token, and ANY_TOKEN that it leaves one. The bench
+    checks both against the model as well.
+    """
+    tokens_before = len(bench.checked_tokens)
+    completions_before = len(bench.checked_completions)
+    entries = []
+    for number, (commands, _, _) in enumerate(cases):
+        entries += [command.with_id(number) if index == 0 else command for index, command in enumerate(commands)]
+    bench.queue(entries)
+    await bench.drain()
+    completions = bench.checked_completions[completions_before:]
+    tokens = {cmd_id: (fields, mask) for cmd_id, fields, mask in bench.checked_tokens[tokens_before:]}
+    if len(completions) != len(cases):
+        raise CheckError(f"{len(completions)} completions for {len(cases)} commands")
+    for number, ((_, status, codeword), (cmd_id, got_status)) in enumerate(zip(cases, completions)):
+        if cmd_id != number or got_status != status:
+            raise CheckError(f"command {number}: completion {cmd_id} with status {got_status:#x}, "
+                             f"expected {int(status):#x}")
+        if codeword is None:
+            if number in tokens:
+                raise CheckError(f"command {number} with status {int(status):#x} left a token")
+            continue
+        if number not in tokens:
+            raise CheckError(f"command {number} left no token")
+        if codeword is ANY_TOKEN:
+            continue
+        fields, mask = tokens[number]
+        got = fields["data"] if mask is None else (fields["data"] << MASK_BITS) | mask
+        if got != codeword:
+            raise CheckError(f"command {number}: codeword {got:#x}, expected {codeword:#x} "
+                             f"(differs in {got ^ codeword:#x})")
+
+
+@cocotb.test()
+async def profile_in_slot_and_entry_data(dut):
+    """Rule-slot and overflow writes of every profile carry it in their data, valid or deleted."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    rng = random.Random(61)
+    cases = []
+    for profile in range(4):
+        for valid in (1, 0):
+            value = random_key(rng)
+            lengths = Lengths(rng.randrange(33), rng.randrange(129), rng.randrange(129), rng.randrange(17),
+                              rng.randrange(17), rng.randrange(9), rng.randrange(9))
+            flow = rng.randrange(cfg.flows)
+            data = SlotData(valid, flow, value, lengths, profile)
+            command = slot_write(rng.randrange(cfg.trees), rng.randrange(cfg.leaf_rows), rng.randrange(8), data)
+            expected = SPEC_RULE_CODE.encode(spec_rule_data(profile, valid, flow, value, lengths))
+            cases.append(([with_profile(command, profile)], CmdStatus.OK, expected))
+
+            entry_value, entry_mask = rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS)
+            first, second = ovf_write(rng.randrange(cfg.ovf_entries),
+                                      OverflowEntry(valid, flow, entry_value, entry_mask, profile))
+            expected = SPEC_OVF_CODE.encode(spec_ovf_data(profile, valid, flow, entry_value, entry_mask))
+            cases.append(([with_profile(first, profile), second], CmdStatus.OK, expected))
+    await run_directed(bench, cases)
+
+
+@cocotb.test()
+async def profile_reserved_elsewhere(dut):
+    """The profile field on every other opcode, and dw3 bits 19 and up on every opcode, are RESERVED."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cfg = bench.cfg
+    leaf = Node(NodeKind.LEAF, 0, 0, 1)
+    others = (
+        (lambda: nop(), None),
+        (lambda: node_write(0, 1, 0, leaf), ANY_TOKEN),
+        (lambda: map_write((1 << (cfg.trees - 1)) - 1), ANY_TOKEN),
+        (lambda: read_command(0, 1, 0, 0, 1, 0x1000), ANY_TOKEN),
+        (lambda: flush(3), ANY_TOKEN),
+        (lambda: fence(), ANY_TOKEN),
+    )
+    rule = SlotData(1, 5, Key(), Lengths(), 2)
+    entry = OverflowEntry(1, 6, 1, 1, 1)
+    cases = []
+    for make, token in others:
+        for profile in (1, 2, 3):
+            cases.append(([with_profile(make(), profile)], CmdStatus.RESERVED, None))
+        cases.append(([make()], CmdStatus.OK, token))
+    for bit in (19, 20, 31):
+        cases.append(([with_dw3_bit(slot_write(0, 1, 2, rule), bit)], CmdStatus.RESERVED, None))
+        first, second = ovf_write(2, entry)
+        cases.append(([with_dw3_bit(first, bit), second], CmdStatus.RESERVED, None))
+        cases.append(([with_dw3_bit(node_write(0, 1, 0, leaf), bit)], CmdStatus.RESERVED, None))
+    # the OVF_MASK half of a pair carries nothing but its mask
+    first, second = ovf_write(2, entry)
+    cases.append(([first, with_profile(second, 1)], CmdStatus.RESERVED, None))
+    cases.append(([slot_write(0, 1, 2, rule)], CmdStatus.OK, ANY_TOKEN))
+    await run_directed(bench, cases)
+
+
+@cocotb.test()
+async def profile_splits(dut):
+    """A split on dimension 13 takes a threshold of at most 3. Dimensions 14 and 15 are BAD_NODE."""
+    bench = ParseBench(dut)
+    await bench.start()
+    cases = []
+    for kind in (NodeKind.SPLIT_NODE, NodeKind.SPLIT_LEAF):
+        for dim, threshold, status in ((13, 0, CmdStatus.OK), (13, 3, CmdStatus.OK), (13, 4, CmdStatus.BAD_NODE),
+                                       (13, 0x80000000, CmdStatus.BAD_NODE), (14, 0, CmdStatus.BAD_NODE),
+                                       (14, 3, CmdStatus.BAD_NODE), (15, 1, CmdStatus.BAD_NODE),
+                                       (12, 0xFF, CmdStatus.OK)):
+            for level in (0, 1):
+                node = Node(kind, dim, threshold, 0)
+                data = (int(kind) << 47) | (dim << 43) | (threshold << 11)
+                expected = NODE_CODE.encode(data) if status == CmdStatus.OK else None
+                if node.pack() != data:
+                    raise CheckError(f"node {node} packs to {node.pack():#x}, the specification gives {data:#x}")
+                cases.append(([node_write(1, level, 0, node)], status, expected))
+    await run_directed(bench, cases)
+
+
+@cocotb.test()
+async def injection_at_the_new_widths(dut):
+    """Injection at the last bit of the 405-bit rule and 702-bit overflow codewords, and one past it."""
+    bench = ParseBench(dut)
+    await bench.start()
+    await bench.set_inject(True)
+    rng = random.Random(62)
+    cases = []
+    for profile in (0, 3):
+        value = random_key(rng)
+        lengths = Lengths(8, 24, 0, 0, 16, 8, 0)
+        data = SlotData(1, 9, value, lengths, profile)
+        clean = SPEC_RULE_CODE.encode(spec_rule_data(profile, 1, 9, value, lengths))
+        for inject, status, flips in (([404], CmdStatus.OK, 1 << 404), ([393, 404], CmdStatus.OK, 1 << 393 | 1 << 404),
+                                      ([405], CmdStatus.BAD_INJECT, None), ([0, 405], CmdStatus.BAD_INJECT, None)):
+            command = slot_write(1, 3, 4, data, inject=inject)
+            cases.append(([command], status, None if flips is None else clean ^ flips))
+
+        entry_value, entry_mask = rng.getrandbits(MASK_BITS), rng.getrandbits(MASK_BITS)
+        entry = OverflowEntry(1, 10, entry_value, entry_mask, profile)
+        clean = SPEC_OVF_CODE.encode(spec_ovf_data(profile, 1, 10, entry_value, entry_mask))
+        for inject, status, flips in (([701], CmdStatus.OK, 1 << 701), ([689, 701], CmdStatus.OK, 1 << 689 | 1 << 701),
+                                      ([702], CmdStatus.BAD_INJECT, None), ([1, 702], CmdStatus.BAD_INJECT, None)):
+            cases.append((ovf_write(1, entry, inject=inject), status, None if flips is None else clean ^ flips))
+    await run_directed(bench, cases)
