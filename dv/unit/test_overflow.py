@@ -46,9 +46,10 @@ class OverflowBench:
         word = layouts.token_word(OVF_WR, row=index, data=codeword >> KEY_WIDTH)
         return ("write", layouts.token_slot(word), index, codeword)
 
-    def key_slot(self, key):
-        payload = layouts.pack_fields([(key, KEY_WIDTH), (64, 14), (0, 16), (0, 32)])
-        return ("key", layouts.slot(layouts.SLOT_KEY, payload), key, None)
+    def key_slot(self, key, profile=0, expected=None):
+        """A key of the given profile; `expected` is the hit and flow that the test itself expects."""
+        payload = layouts.pack_fields([(profile, layouts.PROFILE_W), (key, KEY_WIDTH), (64, 14), (0, 16), (0, 32)])
+        return ("key", layouts.slot(layouts.SLOT_KEY, payload), (key, profile), expected)
 
     def read_slot(self, index, lane, tag):
         word = layouts.token_word(READ, level=LEVEL_OVERFLOW, row=index, data=lane << 16, cpl_tag=tag)
@@ -64,7 +65,7 @@ class OverflowBench:
         return ("bubble", layouts.slot(layouts.SLOT_BUBBLE), None, None)
 
     # stimulus helpers
-    def random_entry(self, flow=None, density=None):
+    def random_entry(self, flow=None, density=None, profile=None):
         # sparse masks match most keys, so the large table draws fewer of them to keep single hits common
         densities = (0.005, 0.03, 0.1, 0.5) if self.entries <= 16 else (0.03, 0.05, 0.1, 0.5)
         density = self.rng.choice(densities) if density is None else density
@@ -74,26 +75,29 @@ class OverflowBench:
                 mask |= 1 << bit
         flow = self.rng.randrange(1 << 16) if flow is None else flow
         valid = int(self.rng.random() < 0.9)
-        return OverflowEntry(valid, flow, self.rng.getrandbits(KEY_WIDTH), mask)
+        profile = self.rng.randrange(4) if profile is None else profile
+        return OverflowEntry(valid, flow, self.rng.getrandbits(KEY_WIDTH), mask, profile)
 
     def key_near(self, index):
-        """A key that the stored data of entry `index` matches, or a random key."""
+        """A key and profile that the stored data of entry `index` matches, now and then of another profile."""
         data = self.table[index] & ((1 << OVF_CODE.k) - 1)
         entry = OverflowEntry.unpack(data)
-        return (entry.value & entry.mask) | (self.rng.getrandbits(KEY_WIDTH) & ~entry.mask & KEY_MASK)
+        key = (entry.value & entry.mask) | (self.rng.getrandbits(KEY_WIDTH) & ~entry.mask & KEY_MASK)
+        profile = entry.profile if self.rng.random() < 0.9 else self.rng.randrange(4)
+        return key, profile
 
     def random_key(self):
         if self.rng.random() < 0.8:
             return self.key_near(self.rng.randrange(self.entries))
-        return self.rng.getrandbits(KEY_WIDTH)
+        return self.rng.getrandbits(KEY_WIDTH), self.rng.randrange(4)
 
     # model
-    def lookup(self, key):
+    def lookup(self, key, profile):
         flows = []
         failed = []
         for index, codeword in enumerate(self.table):
             entry = OverflowEntry.unpack(codeword & ((1 << OVF_CODE.k) - 1))
-            if entry.hits(key):
+            if entry.hits(key, profile):
                 flows.append(entry.flow)
             if not OVF_CODE.is_clean(codeword) or self.bad[index]:
                 failed.append(index)
@@ -115,7 +119,11 @@ class OverflowBench:
         kind, _, row, extra = slot
         marked = list(self.bad)
         if kind == "key":
-            self.expect_res[position + self.delay] = self.lookup(row)
+            self.expect_res[position + self.delay] = self.lookup(*row)
+            if extra is not None and any(self.expect_res[position + self.delay][name] != value
+                                         for name, value in extra.items()):
+                raise CheckError(f"bench: the model answers key {row[0]:#x} of profile {row[1]} with "
+                                 f"{self.expect_res[position + self.delay]}, the test expects {extra}")
             if self.expect_res[position + self.delay]["err_uncorrectable"]:
                 self.marked_positions.append(position)
         elif kind == "write":
@@ -308,7 +316,7 @@ async def keys_against_random_entries(dut):
                 if not OVF_CODE.is_clean(bench.table[index]):
                     bench.queue(bench.write_slot(index, bench.random_entry()))
         if roll < 0.55:
-            bench.queue(bench.key_slot(bench.random_key()))
+            bench.queue(bench.key_slot(*bench.random_key()))
         elif roll < 0.75:
             flips = flips_for(rng, rng.choice(("clean",) * 24 + ("single", "double")))
             flow = rng.choice((None, 5, 5, 9))
@@ -336,15 +344,15 @@ async def scrub_corrects_single_and_marks_double(dut):
     for row in range(bench.entries + 4):
         bench.queue(bench.scrub_slot(row))
         for _ in range(rng.randrange(8)):
-            bench.queue(rng.choice((bench.key_slot(bench.random_key()), bench.bubble())))
+            bench.queue(rng.choice((bench.key_slot(*bench.random_key()), bench.bubble())))
         await bench.drain()
     for _ in range(200):
-        bench.queue(bench.key_slot(bench.random_key()))
+        bench.queue(bench.key_slot(*bench.random_key()))
     await bench.drain()
     for index in range(bench.entries):
         if bench.bad[index]:
             bench.queue(bench.write_slot(index, bench.random_entry()))
-            bench.queue(bench.key_slot(bench.random_key()))
+            bench.queue(bench.key_slot(*bench.random_key()))
     await bench.drain()
     if any(bench.bad) or any(codeword.bit_count() & 1 for codeword in bench.table):
         raise CheckError("entries still failing after the scrub pass and the rewrites")
@@ -373,7 +381,7 @@ async def writes_cancel_correction(dut):
                 target = row if rng.random() < 0.3 else rng.randrange(bench.entries)
                 bench.queue(bench.write_slot(target, bench.random_entry()))
             elif roll < 0.8:
-                bench.queue(bench.key_slot(bench.key_near(row)))
+                bench.queue(bench.key_slot(*bench.key_near(row)))
             else:
                 bench.queue(bench.read_slot(row, bench.lane, rng.randrange(128)))
         await bench.drain()
@@ -398,11 +406,11 @@ async def reset_during_scrub(dut):
         for _ in range(6):
             target = rng.choice([index for index in range(bench.entries) if index != row])
             bench.queue(bench.write_slot(target, bench.random_entry()))
-            bench.queue(bench.key_slot(bench.random_key()))
+            bench.queue(bench.key_slot(*bench.random_key()))
         await bench.run(1 + trial % 8)
         await bench.reset()
         for _ in range(20):
-            bench.queue(bench.key_slot(bench.random_key()))
+            bench.queue(bench.key_slot(*bench.random_key()))
         await bench.drain()
     bench.finish(keys=200)
 
@@ -423,8 +431,8 @@ async def correction_waits_for_free_slot(dut):
         for _ in range(run):
             target = rng.choice([index for index in range(bench.entries) if index != row])
             bench.queue(bench.write_slot(target, bench.random_entry()))
-        bench.queue(bench.key_slot(bench.key_near(row)))
-        bench.queue(bench.key_slot(bench.key_near(row)))
+        bench.queue(bench.key_slot(*bench.key_near(row)))
+        bench.queue(bench.key_slot(*bench.key_near(row)))
         await bench.drain()
         if bench.table[row].bit_count() & 1:
             raise CheckError(f"run of {run} writes: entry {row} still has odd parity in the model")
@@ -446,7 +454,7 @@ async def double_error_fails_keys_at_once(dut):
         row = rng.randrange(bench.entries)
         bench.queue(bench.write_slot(row, bench.random_entry(), flips_for(rng, "double")))
         for _ in range(4):
-            bench.queue(bench.key_slot(bench.random_key()))
+            bench.queue(bench.key_slot(*bench.random_key()))
         await bench.drain()
         written = bench.write_positions[-1]
         if bench.marked_positions[:1] != [written + 1]:
@@ -484,7 +492,7 @@ async def marked_entry_never_corrected(dut):
         bench.table[row] = upset
         bench.queue(bench.scrub_slot(row))
         for _ in range(4):
-            bench.queue(bench.key_slot(bench.key_near(row)))
+            bench.queue(bench.key_slot(*bench.key_near(row)))
         await bench.drain()
         if not bench.bad[row] or bench.table[row] != upset:
             raise CheckError(f"trial {trial}: the model corrected or cleared the marked entry {row}")
@@ -494,3 +502,38 @@ async def marked_entry_never_corrected(dut):
     if done < 20:
         raise CheckError(f"only {done} marked entries took a third upset that looks like a single error")
     bench.finish(marked=40)
+
+
+@cocotb.test()
+async def entries_hit_only_their_own_profile(dut):
+    """Entries of one value and mask in profiles 0 to 2, and an invalid one in profile 3, each hit only the
+    keys of their own profile, with no conflict."""
+    bench = OverflowBench(dut, 18)
+    await bench.start()
+    rng = bench.rng
+    value = rng.getrandbits(KEY_WIDTH)
+    mask = bench.random_entry(density=0.1).mask
+    flows = {profile: 0x100 + profile for profile in range(3)}
+    for profile, flow in flows.items():
+        bench.queue(bench.write_slot(profile, OverflowEntry(1, flow, value, mask, profile)))
+    bench.queue(bench.write_slot(3, OverflowEntry(0, 0x103, value, mask, 3)))
+    for index in range(4, bench.entries):
+        bench.queue(bench.write_slot(index, OverflowEntry(0, index, value, mask, index % 4)))
+    await bench.drain()
+    for _ in range(200):
+        profile = rng.randrange(4)
+        key = (value & mask) | (rng.getrandbits(KEY_WIDTH) & ~mask & KEY_MASK)
+        if rng.random() < 0.2:
+            key ^= 1 << rng.choice([bit for bit in range(KEY_WIDTH) if mask >> bit & 1])
+            expected = {"hit": 0, "flow": 0, "conflict": 0}
+        elif profile in flows:
+            expected = {"hit": 1, "flow": flows[profile], "conflict": 0}
+        else:
+            expected = {"hit": 0, "flow": 0, "conflict": 0}
+        bench.queue(bench.key_slot(key, profile, expected))
+        if rng.random() < 0.3:
+            bench.queue(bench.bubble())
+        if len(bench.pending) > 4:
+            await bench.run(len(bench.pending) - 2)
+    await bench.drain()
+    bench.finish(keys=200, hits=100, clean_hits=100)
