@@ -1190,11 +1190,11 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - model
    * - ``cmd_parse``
      - ``overflow_writes``
-     - token data equal to bits [699:336] and the mask push to bits [335:0] of the model's codeword, one
+     - token data equal to bits [701:336] and the mask push to bits [335:0] of the model's codeword, one
        record per pair, BAD_ROW, BAD_FLOW, BAD_INJECT, BATCH_ABORTED, BATCH_TOO_LONG and BUS_ERROR seen
-     - 480 random pairs, 40 % chained, injection at 0, 335, 336, 688, 698, 699 and 700, 3 % of entries
-       with a fetch error, mask FIFO space at 30 % and 100 %, then the largest batch of pairs and one
-       pair more
+     - 480 random pairs of random profiles, 40 % chained, injection at 0, 335, 336, 688 to 691 and 700 to
+       702, 3 % of entries with a fetch error, mask FIFO space at 30 % and 100 %, then the largest batch
+       of pairs and one pair more
      - model
    * - ``cmd_parse``
      - ``reads``
@@ -1216,6 +1216,30 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        batches in every stage
      - directed
      - model
+   * - ``cmd_parse``
+     - ``profile_in_slot_and_entry_data``
+     - the profile from dw3 [18:17] in bits [394:393] of the rule data and [690:689] of the overflow
+       data, in the exact codeword
+     - a rule-slot write and an overflow write of each profile, valid and deleted
+     - layouts and SECDED code of the specification, computed in the test, and the model
+   * - ``cmd_parse``
+     - ``profile_reserved_elsewhere``
+     - RESERVED and no token for a nonzero profile field on NOP, NODE_WR, MAP_WR, READ, FLUSH, FENCE and
+       on the OVF_MASK half of a pair, and for dw3 bits 19, 20 and 31 on SLOT_WR, OVF_WR and NODE_WR
+     - directed commands, each beside the same command without the field
+     - status table of the specification and the model
+   * - ``cmd_parse``
+     - ``profile_splits``
+     - a split on dimension 13 accepted with thresholds 0 and 3, BAD_NODE with no token for thresholds
+       4 and 0x80000000 and for dimensions 14 and 15
+     - SPLIT_NODE and SPLIT_LEAF writes at the root and at level 1
+     - node layout and SECDED code of the specification, and the model
+   * - ``cmd_parse``
+     - ``injection_at_the_new_widths``
+     - flips at 404 and at 393 with 404 in the rule codeword, and at 701 and at 689 with 701 in the
+       overflow codeword, accepted and exact; 405 and 702 rejected with BAD_INJECT and no token
+     - rule-slot and overflow writes of profiles 0 and 3 with injection enabled
+     - layouts and SECDED code of the specification, computed in the test, and the model
    * - ``cmd_fetch``
      - ``test_fetch_parser_stalls``
      - every command delivered once in ring order with its data and index, no read beyond ``CMD_TAIL``
@@ -1420,6 +1444,12 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        bit and the parity bit
      - SECDED decoder of the model
    * - ``read_back``
+     - ``profile_bits_as_stored``
+     - rule slots and overflow entries of profiles 0 to 3 written with their profile in codeword bits
+       [394:393] and [690:689], in both lanes
+     - clean rows and rows with a single error on a profile bit
+     - formats and SECDED code of the model
+   * - ``read_back``
      - ``entries_out_of_order_under_backpressure``
      - every read written once to its buffer and completed after its last response with the right error
        flag
@@ -1589,9 +1619,10 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - walk order of the specification, table model and SECDED decoder of the test
    * - ``overflow``
      - ``keys_against_random_entries``
-     - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and
-       dense masks, writes back to back between keys, odd parity failing every key
-     - 3,000 random steps of keys (80 % near an entry), writes with flipped bits and read tokens
+     - hits, flows and conflicts of a linear search against valid and invalid entries of random profiles
+       with sparse and dense masks, writes back to back between keys, odd parity failing every key
+     - 3,000 random steps of keys (80 % near an entry, 90 % of those in its profile), writes with flipped
+       bits and read tokens
      - table model of the test
    * - ``overflow``
      - ``scrub_corrects_single_and_marks_double``
@@ -1633,6 +1664,12 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - 40 entries marked for a double error, then a third bit flipped through the back door so that the
        syndrome names a single bit, the entry checked by a read token
      - table model of the test
+   * - ``overflow``
+     - ``entries_hit_only_their_own_profile``
+     - one flow for the keys of each of profiles 0 to 2, a miss for profile 3, whose entry is invalid, and
+       no conflict among entries of equal value and mask
+     - 200 keys of random profiles matching the shared value, 20 % with one masked bit flipped
+     - expected hit and flow given by the test, and the table model of the test
    * - ``ovf_mask_fifo``
      - ``commits_and_rollbacks``
      - only committed masks at the head, in order, ``push_ready`` exact
