@@ -1619,8 +1619,9 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - walk order of the specification, table model and SECDED decoder of the test
    * - ``overflow``
      - ``keys_against_random_entries``
-     - hits, flows and conflicts of a linear search against valid and invalid entries of random profiles
-       with sparse and dense masks, writes back to back between keys, odd parity failing every key
+     - hits, flows and conflicts of a linear search against valid and invalid entries with sparse and
+       dense masks, 95 % of them in profile 0, writes back to back between keys, odd parity failing
+       every key
      - 3,000 random steps of keys (80 % near an entry, 90 % of those in its profile), writes with flipped
        bits and read tokens
      - table model of the test

@@ -75,8 +75,12 @@ class OverflowBench:
                 mask |= 1 << bit
         flow = self.rng.randrange(1 << 16) if flow is None else flow
         valid = int(self.rng.random() < 0.9)
-        profile = self.rng.randrange(4) if profile is None else profile
+        profile = self.random_profile() if profile is None else profile
         return OverflowEntry(valid, flow, self.rng.getrandbits(KEY_WIDTH), mask, profile)
+
+    def random_profile(self):
+        # entries of one profile share keys, so most entries stay in profile 0 to keep conflicts common
+        return 0 if self.rng.random() < 0.95 else self.rng.randrange(1, 4)
 
     def key_near(self, index):
         """A key and profile that the stored data of entry `index` matches, now and then of another profile."""
