@@ -4,33 +4,34 @@ module ery_admit #(
     parameter type token_t = ery_pkg::token_t,
     parameter type slot_t = ery_pkg::slot_t
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       s_key_tvalid,
-    output logic                                       s_key_tready,
-    input  key_t                                       s_key_tdata,
-    input  logic   [ery_pkg::LEN_W+ery_pkg::TAG_W-1:0] s_key_tuser,
-    input  logic                                       tok_valid,
-    input  token_t                                     tok_head,
-    output logic                                       tok_pop,
-    input  logic                                       res_credit_return,
-    input  logic   [                              7:0] token_share,
-    input  logic   [                              7:0] maint_share,
-    input  logic                                       tables_init_done,
-    output logic                                       init_done,
-    input  logic                                       scrub_valid,
-    input  logic                                       scrub_urgent,
-    input  slot_t                                      scrub_slot,
-    output logic                                       scrub_ready,
-    input  logic                                       gap_req,
-    input  logic                                       gap_bank,
-    output logic                                       gap_grant,
-    output logic                                       phase_o,
-    output slot_t                                      slot_out
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          s_key_tvalid,
+    output logic                          s_key_tready,
+    input  key_t                          s_key_tdata,
+    input  logic   [ery_pkg::TUSER_W-1:0] s_key_tuser,
+    input  logic                          tok_valid,
+    input  token_t                        tok_head,
+    output logic                          tok_pop,
+    input  logic                          res_credit_return,
+    input  logic   [                 7:0] token_share,
+    input  logic   [                 7:0] maint_share,
+    input  logic                          tables_init_done,
+    output logic                          init_done,
+    input  logic                          scrub_valid,
+    input  logic                          scrub_urgent,
+    input  slot_t                         scrub_slot,
+    output logic                          scrub_ready,
+    input  logic                          gap_req,
+    input  logic                          gap_bank,
+    output logic                          gap_grant,
+    output logic                          phase_o,
+    output slot_t                         slot_out
 );
 
   localparam int unsigned TAG_W = ery_pkg::TAG_W;
   localparam int unsigned LEN_W = ery_pkg::LEN_W;
+  localparam int unsigned PROFILE_W = ery_pkg::PROFILE_W;
   localparam int unsigned ROW_W = ery_pkg::ROW_W;
   localparam int unsigned STAMP_W = ery_pkg::STAMP_W;
   localparam int unsigned PAYLOAD_W = ery_pkg::PAYLOAD_W;
@@ -326,6 +327,7 @@ module ery_admit #(
 
   // input register
   assign key_in = '{
+          profile: s_key_tuser[TAG_W+LEN_W+:PROFILE_W],
           key: s_key_tdata,
           length: s_key_tuser[TAG_W+:LEN_W],
           tag: s_key_tuser[TAG_W-1:0],
@@ -429,6 +431,13 @@ module ery_admit #(
   ).tag == $past(
       s_key_tuser[TAG_W-1:0], 2
   )));
+
+  key_profile_in_slot_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##2 ery_pkg::slot_key(
+      slot_out
+  ).profile == $past(
+      s_key_tuser[TAG_W+LEN_W+:PROFILE_W], 2
+  ));
 
   ready_only_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) s_key_tready |-> running);

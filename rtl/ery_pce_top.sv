@@ -6,11 +6,11 @@ module ery_pce_top #(
     input  logic                              s0_key_tvalid,
     output logic                              s0_key_tready,
     input  logic [        ery_pkg::KEY_W-1:0] s0_key_tdata,
-    input  logic [                      29:0] s0_key_tuser,
+    input  logic [      ery_pkg::TUSER_W-1:0] s0_key_tuser,
     input  logic                              s1_key_tvalid,
     output logic                              s1_key_tready,
     input  logic [        ery_pkg::KEY_W-1:0] s1_key_tdata,
-    input  logic [                      29:0] s1_key_tuser,
+    input  logic [      ery_pkg::TUSER_W-1:0] s1_key_tuser,
     output logic                              m0_res_tvalid,
     input  logic                              m0_res_tready,
     output logic [     ery_pkg::RESULT_W-1:0] m0_res_tdata,
@@ -172,7 +172,7 @@ module ery_pce_top #(
   logic [LANES-1:0] key_tvalid;
   logic [LANES-1:0] key_tready_held;
   logic [ery_pkg::KEY_W-1:0] key_tdata[LANES];
-  logic [29:0] key_tuser[LANES];
+  logic [ery_pkg::TUSER_W-1:0] key_tuser[LANES];
   logic [LANES-1:0] res_tvalid_held;
   logic [LANES-1:0] res_tready;
   logic [ery_pkg::RESULT_W-1:0] res_tdata[LANES];
