@@ -85,6 +85,7 @@ module ery_lane #(
 
   slot_t stage_slot[STAGES];
   ery_pkg::key_t stage_key[STAGES];
+  logic [ery_pkg::PROFILE_W-1:0] stage_profile[STAGES];
   ery_pkg::tree_res_t [CFG.trees-1:0] tree_res;
   ery_pkg::scrub_check_t tree_check[CFG.trees][STAGES];
   ery_pkg::read_capture_t tree_capture[CFG.trees][STAGES];
@@ -204,6 +205,7 @@ module ery_lane #(
     assign key_slot = ery_pkg::slot_key(slot_pipe[key_position(stage)]);
     assign stage_slot[stage] = slot_pipe[read_position(stage)];
     assign stage_key[stage] = key_slot.key;
+    assign stage_profile[stage] = key_slot.profile;
     assign unused_key_slot = ^{key_slot.length, key_slot.tag, key_slot.stamp};
   end
 
@@ -216,13 +218,14 @@ module ery_lane #(
         .slot_t    (slot_t),
         .tree_res_t(ery_pkg::tree_res_t)
     ) u_tree (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .stage_slot_i  (stage_slot),
-        .stage_key_i   (stage_key),
-        .tree_res_o    (tree_res[tree]),
-        .scrub_check_o (tree_check[tree]),
-        .read_capture_o(tree_capture[tree])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .stage_slot_i   (stage_slot),
+        .stage_key_i    (stage_key),
+        .stage_profile_i(stage_profile),
+        .tree_res_o     (tree_res[tree]),
+        .scrub_check_o  (tree_check[tree]),
+        .read_capture_o (tree_capture[tree])
     );
   end
 
@@ -349,6 +352,22 @@ module ery_lane #(
 
     one_capture_per_stage :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(capture_valid));
+  end
+
+  // stage profiles follow their keys
+  // the profile ahead is copied to a net first, because Verilator fails on $past of an element
+  // of an unpacked array
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_profile_checks
+    logic [ery_pkg::PROFILE_W-1:0] profile_ahead;
+
+    assign profile_ahead = stage_profile[stage-1];
+
+    profile_rides_with_key :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_pipe[key_position(
+        stage
+    )].kind == ery_pkg::SLOT_KEY |-> stage_profile[stage] == $past(
+        profile_ahead, 3
+    ));
   end
 
   for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_result_checks

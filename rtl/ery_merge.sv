@@ -158,7 +158,7 @@ module ery_merge #(
                            first_error.conflict, first_error.ecc_err, key_slot.key, token.tree,
                            token.row, token.slot, token.last, token.batch_len, read_arg,
                            ovf_res_i.read_here, ovf_res_i.err_level, ovf_res_i.err_slot,
-                           tree_read_here};
+                           tree_read_here, key_slot.profile};
 
   // live mask
   // the mask is written as the token passes the merger input, so keys behind it see the new

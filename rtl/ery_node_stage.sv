@@ -8,14 +8,15 @@ module ery_node_stage #(
     parameter type scrub_check_t = ery_pkg::scrub_check_t,
     parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  slot_t         slot_i,
-    input  walk_t         walk_i,
-    input  ery_pkg::key_t key_i,
-    output walk_t         walk_o,
-    output scrub_check_t  scrub_check_o,
-    output read_capture_t read_capture_o
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  slot_t                                  slot_i,
+    input  walk_t                                  walk_i,
+    input  ery_pkg::key_t                          key_i,
+    input  logic          [ery_pkg::PROFILE_W-1:0] profile_i,
+    output walk_t                                  walk_o,
+    output scrub_check_t                           scrub_check_o,
+    output read_capture_t                          read_capture_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -161,7 +162,7 @@ module ery_node_stage #(
       err_q <= node_err;
       err_uncorrectable_q <= err_double;
       kind_q <= node.kind;
-      value_q <= ery_pkg::key_dim(key_i, node.dim);
+      value_q <= ery_pkg::key_dim(key_i, profile_i, node.dim);
       threshold_q <= node.threshold;
       child_q <= node.child;
       child_next_q <= node.child + 1'b1;

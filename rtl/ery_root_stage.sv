@@ -7,13 +7,14 @@ module ery_root_stage #(
     parameter type scrub_check_t = ery_pkg::scrub_check_t,
     parameter type read_capture_t = ery_pkg::read_capture_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  slot_t         slot_i,
-    input  ery_pkg::key_t key_i,
-    output walk_t         walk_o,
-    output scrub_check_t  scrub_check_o,
-    output read_capture_t read_capture_o
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  slot_t                                  slot_i,
+    input  ery_pkg::key_t                          key_i,
+    input  logic          [ery_pkg::PROFILE_W-1:0] profile_i,
+    output walk_t                                  walk_o,
+    output scrub_check_t                           scrub_check_o,
+    output read_capture_t                          read_capture_o
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -116,7 +117,7 @@ module ery_root_stage #(
       err_q <= root_err;
       err_uncorrectable_q <= err_double;
       kind_q <= root.kind;
-      value_q <= ery_pkg::key_dim(key_i, root.dim);
+      value_q <= ery_pkg::key_dim(key_i, profile_i, root.dim);
       threshold_q <= root.threshold;
       child_q <= root.child;
       child_next_q <= root.child + 1'b1;

@@ -8,13 +8,14 @@ module ery_tree #(
     parameter type read_capture_t = ery_pkg::read_capture_t,
     localparam int unsigned STAGES = CFG.levels + 2
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  slot_t         stage_slot_i  [STAGES],
-    input  ery_pkg::key_t stage_key_i   [STAGES],
-    output tree_res_t     tree_res_o,
-    output scrub_check_t  scrub_check_o [STAGES],
-    output read_capture_t read_capture_o[STAGES]
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  slot_t                                  stage_slot_i   [STAGES],
+    input  ery_pkg::key_t                          stage_key_i    [STAGES],
+    input  logic          [ery_pkg::PROFILE_W-1:0] stage_profile_i[STAGES],
+    output tree_res_t                              tree_res_o,
+    output scrub_check_t                           scrub_check_o  [STAGES],
+    output read_capture_t                          read_capture_o [STAGES]
 );
 
   if (LANE >= CFG.lanes) begin : g_bad_lane
@@ -37,6 +38,7 @@ module ery_tree #(
       .rst_n         (rst_n),
       .slot_i        (stage_slot_i[0]),
       .key_i         (stage_key_i[0]),
+      .profile_i     (stage_profile_i[0]),
       .walk_o        (walk[0]),
       .scrub_check_o (scrub_check_o[0]),
       .read_capture_o(read_capture_o[0])
@@ -59,6 +61,7 @@ module ery_tree #(
         .slot_i        (stage_slot_i[level]),
         .walk_i        (walk[level-1]),
         .key_i         (stage_key_i[level]),
+        .profile_i     (stage_profile_i[level]),
         .walk_o        (walk[level]),
         .scrub_check_o (scrub_check_o[level]),
         .read_capture_o(read_capture_o[level])
@@ -81,6 +84,7 @@ module ery_tree #(
       .slot_i        (stage_slot_i[STAGES-1]),
       .walk_i        (walk[STAGES-2]),
       .key_i         (stage_key_i[STAGES-1]),
+      .profile_i     (stage_profile_i[STAGES-1]),
       .tree_res_o    (tree_res_o),
       .scrub_check_o (scrub_check_o[STAGES-1]),
       .read_capture_o(read_capture_o[STAGES-1])
