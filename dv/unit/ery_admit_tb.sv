@@ -1,31 +1,35 @@
 module ery_admit_tb #(
     parameter int unsigned SIZE = 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        key_valid,
-    output logic                        key_ready,
-    input  logic                        tok_valid,
-    input  logic [                 7:0] tok_tag,
-    input  logic [                 6:0] tok_batch_len,
-    output logic                        tok_pop,
-    input  logic [                 7:0] token_share,
-    input  logic [                 7:0] maint_share,
-    input  logic                        tables_init_done,
-    output logic                        init_done,
-    input  logic                        scrub_valid,
-    input  logic                        scrub_urgent,
-    input  logic                        scrub_write,
-    input  logic [  ery_pkg::ROW_W-1:0] scrub_row,
-    output logic                        scrub_ready,
-    input  logic                        gap_req,
-    input  logic                        gap_bank,
-    output logic                        gap_grant,
-    output logic                        phase_o,
-    output logic [                 2:0] slot_kind,
-    output logic [  ery_pkg::ROW_W-1:0] slot_row,
-    output logic [                 7:0] slot_tag,
-    output logic [ery_pkg::STAMP_W-1:0] slot_stamp
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          key_valid,
+    output logic                          key_ready,
+    input  logic [  ery_pkg::TUSER_W-1:0] key_tuser,
+    input  logic                          tok_valid,
+    input  logic [                   7:0] tok_tag,
+    input  logic [                   6:0] tok_batch_len,
+    output logic                          tok_pop,
+    input  logic [                   7:0] token_share,
+    input  logic [                   7:0] maint_share,
+    input  logic                          tables_init_done,
+    output logic                          init_done,
+    input  logic                          scrub_valid,
+    input  logic                          scrub_urgent,
+    input  logic                          scrub_write,
+    input  logic [    ery_pkg::ROW_W-1:0] scrub_row,
+    output logic                          scrub_ready,
+    input  logic                          gap_req,
+    input  logic                          gap_bank,
+    output logic                          gap_grant,
+    output logic                          phase_o,
+    output logic [                   2:0] slot_kind,
+    output logic [    ery_pkg::ROW_W-1:0] slot_row,
+    output logic [                   7:0] slot_tag,
+    output logic [  ery_pkg::STAMP_W-1:0] slot_stamp,
+    output logic [ery_pkg::PROFILE_W-1:0] slot_profile,
+    output logic [    ery_pkg::LEN_W-1:0] slot_length,
+    output logic [    ery_pkg::TAG_W-1:0] slot_key_tag
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -72,7 +76,7 @@ module ery_admit_tb #(
       .s_key_tvalid     (key_valid),
       .s_key_tready     (key_ready),
       .s_key_tdata      ('0),
-      .s_key_tuser      ('0),
+      .s_key_tuser      (key_tuser),
       .tok_valid        (tok_valid),
       .tok_head         (token),
       .tok_pop          (tok_pop),
@@ -100,5 +104,8 @@ module ery_admit_tb #(
   ).row : token_out.row;
   assign slot_tag = token_out.row[7:0];
   assign slot_stamp = key_out.stamp;
+  assign slot_profile = key_out.profile;
+  assign slot_length = key_out.length;
+  assign slot_key_tag = key_out.tag;
 
 endmodule

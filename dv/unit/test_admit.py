@@ -1,3 +1,4 @@
+import collections
 import math
 import random
 
@@ -7,6 +8,17 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from dv.unit import layouts
 from dv.unit.common import CheckError, configuration, read, reset, start_clock
+
+# tuser: profile [31:30], length [29:16], tag [15:0]
+PROFILE_SHIFT = 30
+PROFILES = 4
+LENGTH_SHIFT = 16
+LENGTH_MAX = (1 << 14) - 1
+TAG_MAX = (1 << 16) - 1
+
+
+def pack_tuser(profile, length, tag):
+    return (profile << PROFILE_SHIFT) | (length << LENGTH_SHIFT) | tag
 
 
 class AdmitBench:
@@ -37,6 +49,9 @@ class AdmitBench:
         self.gap_wait_max = 0
         self.counts = {}
         self.cycle = 0
+        self.user_rng = random.Random(53)
+        self.key_user = 0
+        self.keys_in_flight = collections.deque()
 
     def count(self, name, step=1):
         self.counts[name] = self.counts.get(name, 0) + step
@@ -46,6 +61,7 @@ class AdmitBench:
         if not clock:
             await FallingEdge(dut.clk)
         dut.key_valid.value = 0
+        dut.key_tuser.value = 0
         dut.tok_valid.value = 0
         dut.tok_tag.value = 0
         dut.tok_batch_len.value = 1
@@ -75,6 +91,8 @@ class AdmitBench:
                 self.gap_switch = None
                 self.gap_since = self.cycle
             dut.key_valid.value = int(self.rng.random() < self.key_rate)
+            self.key_user = self.next_key_user()
+            dut.key_tuser.value = pack_tuser(*self.key_user)
             dut.tok_valid.value = int(self.tokens)
             dut.tok_tag.value = self.cycle & 0xFF
             # only the head token of a batch carries its length
@@ -101,12 +119,40 @@ class AdmitBench:
             self.count("keys", accepted)
             if self.trace is not None:
                 self.trace.append(accepted)
+            if accepted:
+                self.keys_in_flight.append(self.key_user)
             self.count("tokens", popped)
             self.check_slot(taken)
+
+    def next_key_user(self):
+        # the extremes of every field are drawn as often as the rest
+        rng = self.user_rng
+        profile = rng.randrange(PROFILES)
+        length = rng.choice((0, LENGTH_MAX, rng.randrange(LENGTH_MAX + 1)))
+        tag = rng.choice((0, TAG_MAX, rng.randrange(TAG_MAX + 1)))
+        return profile, length, tag
+
+    def check_key_slot(self):
+        # a key slot leaves in admission order two edges after its transfer, with its tuser fields unchanged
+        dut = self.dut
+        if len(self.keys_in_flight) > 2:
+            raise CheckError(f"cycle {self.cycle}: {len(self.keys_in_flight)} accepted keys have not left "
+                             f"admission after two cycles")
+        if read(dut.slot_kind) != layouts.SLOT_KEY:
+            return
+        if not self.keys_in_flight:
+            raise CheckError(f"cycle {self.cycle}: key slot with no accepted key")
+        profile, length, tag = self.keys_in_flight.popleft()
+        got = (read(dut.slot_profile), read(dut.slot_length), read(dut.slot_key_tag))
+        if got != (profile, length, tag):
+            raise CheckError(f"cycle {self.cycle}: key slot with profile, length and tag {got}, "
+                             f"accepted as {(profile, length, tag)}")
+        self.count(f"profile{profile}")
 
     def check_slot(self, taken):
         # a scrub slot handed over in a cycle is on slot_out from the next edge on
         dut = self.dut
+        self.check_key_slot()
         kind = read(dut.slot_kind)
         if taken:
             want_kind = layouts.SLOT_SCRUB_WR if self.scrub_write else layouts.SLOT_SCRUB_RD
@@ -188,6 +234,7 @@ async def waits_for_every_table(dut):
     bench = AdmitBench(dut)
     dut.tables_init_done.value = 0
     dut.key_valid.value = 1
+    dut.key_tuser.value = 0
     dut.tok_valid.value = 0
     dut.tok_batch_len.value = 1
     dut.token_share.value = 8
@@ -403,3 +450,22 @@ async def random_updates_keep_key_share(dut):
     if got.get("scrub_slots", 0) < cycles / (4 * token_share * maint_share) or got["tokens"] < cycles / (4 * token_share):
         raise CheckError(f"too few scrub or token slots to show anything: {got}")
     check_key_windows(dut, "random updates", bench.trace, token_share, max_batch)
+
+
+@cocotb.test()
+async def key_fields_reach_slot(dut):
+    """Keys of every profile, with the extreme lengths and tags, beside single tokens, batches, scrubs and
+    gaps: each key slot carries the profile, length and tag that its key was accepted with."""
+    bench = AdmitBench(dut, token_share=4, maint_share=2)
+    bench.key_rate = 0.8
+    bench.batch_lengths = (1, 2, bench.cfg.max_batch)
+    bench.scrub = bench.scrub_urgent = bench.gaps = True
+    await bench.start()
+    got = await bench.measure(6000)
+    dut._log.info("%s", got)
+    checked = [got.get(f"profile{profile}", 0) for profile in range(PROFILES)]
+    if min(checked) < 500:
+        raise CheckError(f"too few key slots checked per profile: {checked}")
+    if sum(checked) + len(bench.keys_in_flight) != got["keys"]:
+        raise CheckError(f"{got['keys']} keys accepted, {sum(checked)} checked and "
+                         f"{len(bench.keys_in_flight)} still in admission")
