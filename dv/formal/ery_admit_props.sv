@@ -1,6 +1,6 @@
 module ery_admit_props #(
     parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL,
-    localparam int unsigned TUSER_W = ery_pkg::LEN_W + ery_pkg::TAG_W,
+    localparam int unsigned TUSER_W = ery_pkg::TUSER_W,
     localparam int unsigned BATCH_LEN_W = ery_pkg::BATCH_LEN_W
 ) (
     input logic                             clk,
@@ -165,6 +165,36 @@ module ery_admit_props #(
       result_credit_bounded : assert (32'(u_admit.result_credit_q) + 32'(results_q) == CREDITS);
 
       key_takes_a_credit : assert (!accept || u_admit.result_credit_q != '0);
+    end
+  end
+
+  // a key's profile reaches its slot unchanged, two cycles after the transfer
+  localparam int unsigned PROFILE_LSB = ery_pkg::LEN_W + ery_pkg::TAG_W;
+
+  logic [1:0]                    accept_line_q;
+  logic [ery_pkg::PROFILE_W-1:0] profile_line_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_line_q <= '0;
+    end else begin
+      accept_line_q <= {accept_line_q[0], accept};
+    end
+    profile_line_q[0] <= s_key_tuser[PROFILE_LSB+:ery_pkg::PROFILE_W];
+    profile_line_q[1] <= profile_line_q[0];
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      key_profile_kept :
+      assert (!accept_line_q[1] || (slot_out.kind == ery_pkg::SLOT_KEY
+          && ery_pkg::slot_key(slot_out).profile == profile_line_q[1]));
+
+      // invariant for the induction
+      key_profile_in_flight :
+      assert (u_admit.in_key_q == accept_line_q[0] && (!accept_line_q[0]
+          || ery_pkg::key_slot_t'(u_admit.in_payload_q[ery_pkg::KEY_SLOT_W-1:0]).profile
+          == profile_line_q[0]));
     end
   end
 

@@ -10,9 +10,10 @@ read_slang --top ery_lane_props ery_pkg.sv ery_ram_sp.sv ery_ram_2p.sv ery_secde
 prep -top ery_lane_props
 # the unit's own assertions expect admission's credit and slot rules, which the free slot stream
 # here breaks, so only the harness's assertions are kept. The tables are cut, because the
-# alignment does not depend on their contents.
-chformal -assert -remove ery_lane_props/* ery_lane_props/*walk_beside_key* %d
-cutpoint t:$mem_v2
+# alignment does not depend on their contents. The slot payloads are inferred as a memory too,
+# and stay uncut, because the profile check follows them down the chain.
+chformal -assert -remove ery_lane_props/* ery_lane_props/*walk_beside_key* ery_lane_props/*profile_beside_key* %u %d
+cutpoint t:$mem_v2 ery_lane_props/u_lane.payload_q %d
 
 [files]
 ../../rtl/ery_pkg.sv

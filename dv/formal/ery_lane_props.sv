@@ -102,6 +102,28 @@ module ery_lane_props #(
     end
   end
 
+  // every stage selects on the profile that its key was admitted with. A stage takes its key three
+  // cycles per level after admission.
+  logic [ery_pkg::PROFILE_W-1:0] profile_line_q[3*STAGES];
+
+  assign profile_line_q[0] = ery_pkg::slot_key(slot_i).profile;
+
+  always_ff @(posedge clk) begin
+    for (int position = 1; position < 3 * STAGES; position++) begin
+      profile_line_q[position] <= profile_line_q[position-1];
+    end
+  end
+
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_profile
+    always_comb begin
+      if (rst_n) begin
+        profile_beside_key :
+        assert (u_lane.slot_pipe[3*stage].kind != ery_pkg::SLOT_KEY
+            || u_lane.stage_profile[stage] == profile_line_q[3*stage]);
+      end
+    end
+  end
+
   // reachability, for the cover run: a key that reaches a leaf row of both trees
   always_comb begin
     if (rst_n) begin

@@ -7,6 +7,7 @@ module ery_node_stage_props #(
     input ery_pkg::slot_t                       slot_i,
     input ery_pkg::walk_t                       walk_i,
     input ery_pkg::key_t                        key_i,
+    input logic           [ery_pkg::PROFILE_W-1:0] profile_i,
     input logic           [ery_pkg::ROW_W-1:0] watch_row
 );
 
@@ -31,6 +32,7 @@ module ery_node_stage_props #(
       .slot_i        (slot_i),
       .walk_i        (walk_i),
       .key_i         (key_i),
+      .profile_i     (profile_i),
       .walk_o        (walk_o),
       .scrub_check_o (scrub_check_o),
       .read_capture_o(read_capture_o)
@@ -90,6 +92,11 @@ module ery_node_stage_props #(
   logic [NODE_CW_W-1:0] expect_q;
   logic                 read_q;
   logic                 shadow_valid_q;
+  ery_pkg::node_t       expect_node;
+  logic                 profile_split_q;
+  logic [ery_pkg::PROFILE_W-1:0] profile_q;
+
+  assign expect_node = ery_pkg::node_t'(expect_q[ery_pkg::NODE_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,6 +113,8 @@ module ery_node_stage_props #(
       read_q   <= row_read && shadow_valid_q;
       expect_q <= shadow_q;
     end
+    profile_split_q <= rst_n && read_q && expect_node.dim == ery_pkg::DIM_PROFILE;
+    profile_q       <= profile_i;
   end
 
   // reachability, for the cover run: a key reads the row that the token in the slot before it wrote
@@ -126,6 +135,10 @@ module ery_node_stage_props #(
       // a key's read of the row returns what every slot ahead of it wrote, and nothing of the slots
       // behind it, so it sees all or none of a batch that admission kept together
       read_in_slot_order : assert (!read_q || u_stage.ram_rdata == expect_q);
+
+      // a split on the profile compares the profile of the key beside the select, zero-extended
+      profile_split :
+      assert (!profile_split_q || u_stage.value_q == ery_pkg::THRESH_W'(profile_q));
 
       // invariant for the induction
       row_matches_shadow :

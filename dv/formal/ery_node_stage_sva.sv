@@ -7,7 +7,9 @@ module ery_node_stage_sva #(
     input logic                          rst_n,
     input ery_pkg::slot_t                slot_i,
     input ery_pkg::walk_t                walk_i,
-    input logic [ery_pkg::NODE_CW_W-1:0] ram_rdata
+    input logic [ery_pkg::NODE_CW_W-1:0] ram_rdata,
+    input logic [ery_pkg::THRESH_W-1:0]  value_q,
+    input logic [ery_pkg::PROFILE_W-1:0] profile_i
 );
 
   localparam int unsigned DEPTH = ery_pkg::level_rows(CFG, LEVEL);
@@ -19,6 +21,10 @@ module ery_node_stage_sva #(
   logic [    DEPTH-1:0] shadow_valid;
   logic [NODE_CW_W-1:0] expect_q;
   logic                 read_q;
+  ery_pkg::node_t       expect_node;
+  logic [ery_pkg::PROFILE_W-1:0] profile_q;
+
+  assign expect_node = ery_pkg::node_t'(expect_q[ery_pkg::NODE_W-1:0]);
 
   ery_pkg::token_t token;
   logic [ery_pkg::ROW_W-1:0] init_row;
@@ -54,6 +60,16 @@ module ery_node_stage_sva #(
   read_in_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n) read_q |-> ram_rdata == expect_q);
 
+  always_ff @(posedge clk) begin
+    profile_q <= profile_i;
+  end
+
+  // a split on the profile compares the profile of the key beside the select, zero-extended
+  profile_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q && expect_node.dim == ery_pkg::DIM_PROFILE
+          |=> value_q == ery_pkg::THRESH_W'(profile_q));
+
 endmodule
 
 bind ery_node_stage ery_node_stage_sva #(
@@ -65,5 +81,7 @@ bind ery_node_stage ery_node_stage_sva #(
     .rst_n    (rst_n),
     .slot_i   (slot_i),
     .walk_i   (walk_i),
-    .ram_rdata(ram_rdata)
+    .ram_rdata(ram_rdata),
+    .value_q  (value_q),
+    .profile_i(profile_i)
 );

@@ -1,10 +1,11 @@
 module ery_root_stage_props #(
     parameter int unsigned SIZE = ery_pkg::SIZE_FORMAL
 ) (
-    input logic           clk,
-    input logic           rst_n,
-    input ery_pkg::slot_t slot_i,
-    input ery_pkg::key_t  key_i
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input ery_pkg::slot_t                          slot_i,
+    input ery_pkg::key_t                           key_i,
+    input logic           [ery_pkg::PROFILE_W-1:0] profile_i
 );
 
   localparam ery_pkg::ery_cfg_t CFG = ery_pkg::cfg_of(SIZE);
@@ -24,6 +25,7 @@ module ery_root_stage_props #(
       .rst_n         (rst_n),
       .slot_i        (slot_i),
       .key_i         (key_i),
+      .profile_i     (profile_i),
       .walk_o        (walk_o),
       .scrub_check_o (scrub_check_o),
       .read_capture_o(read_capture_o)
@@ -48,6 +50,7 @@ module ery_root_stage_props #(
   logic [NODE_CW_W-1:0] expect_q;
   ery_pkg::node_t       expect_node;
   logic                 key_q;
+  logic [ery_pkg::PROFILE_W-1:0] profile_q;
 
   assign token = ery_pkg::slot_token(slot_i);
   assign root_write = ery_pkg::slot_writes(slot_i) && token.op == ery_pkg::TOK_NODE_WR
@@ -66,6 +69,7 @@ module ery_root_stage_props #(
       key_q    <= is_key;
       expect_q <= shadow_q;
     end
+    profile_q <= profile_i;
   end
 
   // reachability, for the cover run: a key right behind a root write
@@ -88,6 +92,11 @@ module ery_root_stage_props #(
       read_in_slot_order :
       assert (!key_q || (u_stage.kind_q == expect_node.kind
           && u_stage.threshold_q == expect_node.threshold && u_stage.child_q == expect_node.child));
+
+      // a split on the profile compares the key's profile, zero-extended
+      profile_split :
+      assert (!key_q || expect_node.dim != ery_pkg::DIM_PROFILE
+          || u_stage.value_q == ery_pkg::THRESH_W'(profile_q));
 
       // invariant for the induction
       root_matches_shadow : assert (u_stage.root_q == shadow_q);

@@ -6,7 +6,9 @@ module ery_root_stage_sva #(
     input ery_pkg::slot_t                slot_i,
     input ery_pkg::node_kind_e           kind_q,
     input logic [ery_pkg::THRESH_W-1:0]  threshold_q,
-    input logic [   ery_pkg::ROW_W-1:0]  child_q
+    input logic [   ery_pkg::ROW_W-1:0]  child_q,
+    input logic [ery_pkg::THRESH_W-1:0]  value_q,
+    input logic [ery_pkg::PROFILE_W-1:0] profile_i
 );
 
   localparam int unsigned NODE_W = ery_pkg::NODE_W;
@@ -19,6 +21,7 @@ module ery_root_stage_sva #(
   logic [NODE_CW_W-1:0] expect_q;
   ery_pkg::node_t       expect_node;
   logic                 key_q;
+  logic [ery_pkg::PROFILE_W-1:0] profile_q;
 
   assign token = ery_pkg::slot_token(slot_i);
   assign root_write = ery_pkg::slot_writes(slot_i) && token.op == ery_pkg::TOK_NODE_WR
@@ -38,11 +41,21 @@ module ery_root_stage_sva #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    profile_q <= profile_i;
+  end
+
   // a key takes the root node that every slot ahead of it wrote and nothing of the slots behind it
   read_in_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       key_q |-> kind_q == expect_node.kind && threshold_q == expect_node.threshold
           && child_q == expect_node.child);
+
+  // a split on the profile compares the key's profile, zero-extended
+  profile_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_q && expect_node.dim == ery_pkg::DIM_PROFILE
+          |-> value_q == ery_pkg::THRESH_W'(profile_q));
 
 endmodule
 
@@ -54,5 +67,7 @@ bind ery_root_stage ery_root_stage_sva #(
     .slot_i     (slot_i),
     .kind_q     (kind_q),
     .threshold_q(threshold_q),
-    .child_q    (child_q)
+    .child_q    (child_q),
+    .value_q    (value_q),
+    .profile_i  (profile_i)
 );
