@@ -355,19 +355,26 @@ module ery_lane #(
   end
 
   // stage profiles follow their keys
-  // the profile ahead is copied to a net first, because Verilator fails on $past of an element
-  // of an unpacked array
+  // the admitted profiles are delayed in registers of their own, because the $past form of this
+  // check fired in the top-level Verilator build on a run that the other simulator passed
+  localparam int unsigned KEY_LAST = key_position(STAGES - 1);
+
+  logic [ery_pkg::PROFILE_W-1:0] admitted_profile_q[KEY_LAST];
+
+  always_ff @(posedge clk) begin
+    admitted_profile_q[0] <= ery_pkg::slot_key(slot_i).profile;
+    for (int position = 1; position < KEY_LAST; position++) begin
+      admitted_profile_q[position] <= admitted_profile_q[position-1];
+    end
+  end
+
   for (genvar stage = 1; stage < STAGES; stage++) begin : g_profile_checks
-    logic [ery_pkg::PROFILE_W-1:0] profile_ahead;
-
-    assign profile_ahead = stage_profile[stage-1];
-
     profile_rides_with_key :
     assert property (@(posedge clk) disable iff (!rst_n) slot_pipe[key_position(
         stage
-    )].kind == ery_pkg::SLOT_KEY |-> stage_profile[stage] == $past(
-        profile_ahead, 3
-    ));
+    )].kind == ery_pkg::SLOT_KEY |-> stage_profile[stage] == admitted_profile_q[key_position(
+        stage
+    )-1]);
   end
 
   for (genvar tree = 0; tree < CFG.trees; tree++) begin : g_result_checks
