@@ -55,12 +55,25 @@ def shuf(items, count, source, scratch):
     return result.stdout.split()
 
 
-def units(rtl, names):
+def units(rtl, names, lines=None):
     files = sorted(Path(rtl).glob("ery_*.sv"))
+    # a file named by --lines is drawn from even where it holds a package
+    if lines:
+        return [f for f in files if f"rtl/{f.name}" in {name for name, _ in lines}]
     files = [f for f in files if not any(line.startswith("package ") for line in f.read_text().splitlines())]
     if names:
         files = [f for f in files if f.stem in names]
     return files
+
+
+def line_list(items):
+    wanted = set()
+    for item in items:
+        name, _, number = item.rpartition(":")
+        if not name or not number.isdigit():
+            raise SystemExit(f"--lines takes FILE:LINE, such as rtl/ery_leaf_stage.sv:120, not '{item}'")
+        wanted.add((name, int(number)))
+    return wanted
 
 
 def main(argv=None):
@@ -74,6 +87,9 @@ def main(argv=None):
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=SUITE",
                         help="suite that should catch faults in UNIT")
     parser.add_argument("--default-test", default=DEFAULT_TEST)
+    parser.add_argument("--lines", nargs="*", metavar="FILE:LINE",
+                        help="draw only from these lines, up to --count of them and with no share of control "
+                             "lines")
     args = parser.parse_args(argv)
 
     table = Path(args.table)
@@ -81,14 +97,15 @@ def main(argv=None):
     taken = {(row["file"], int(row["line"])) for row in rows}
     tests = dict(UNIT_TESTS, **dict(item.split("=", 1) for item in args.test))
     rtl = Path(args.rtl)
+    wanted = line_list(args.lines) if args.lines else None
 
     # candidate lines by class
     pools = {"control": [], "data": []}
     operators = {}
-    for path in units(rtl, args.units):
+    for path in units(rtl, args.units, wanted):
         relative = f"rtl/{path.name}"
         for number, text in candidate_lines(path.read_text()):
-            if (relative, number) in taken:
+            if (relative, number) in taken or (wanted and (relative, number) not in wanted):
                 continue
             kind = line_class(text)
             choices = applicable(text, kind)
@@ -96,11 +113,14 @@ def main(argv=None):
                 pools[kind].append(f"{relative}:{number}")
                 operators[(relative, number)] = (kind, text, choices)
 
-    # half of the lines from control logic
+    # half of the lines from control logic, unless the lines are given
     control = (args.count + 1) // 2
     with tempfile.TemporaryDirectory() as scratch:
-        drawn = shuf(pools["control"], control, args.random_source, scratch)
-        drawn += shuf(pools["data"], args.count - control, args.random_source, scratch)
+        if wanted:
+            drawn = shuf(pools["control"] + pools["data"], args.count, args.random_source, scratch)
+        else:
+            drawn = shuf(pools["control"], control, args.random_source, scratch)
+            drawn += shuf(pools["data"], args.count - control, args.random_source, scratch)
 
     next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
     for item in drawn:
@@ -114,6 +134,10 @@ def main(argv=None):
                      "operator": name, "old": text, "new": new, "test": tests.get(unit, args.default_test)})
         next_id += 1
 
+    if wanted:
+        found = {tuple(item.rsplit(":", 1)) for item in pools["control"] + pools["data"]}
+        for name, number in sorted(wanted - {(name, int(number)) for name, number in found}):
+            print(f"{name}:{number} is taken or no candidate for any operator")
     write_table(rows, table)
     print(f"{len(drawn)} lines drawn ({len(pools['control'])} control and {len(pools['data'])} data candidates), "
           f"{len(rows)} rows in {table}")
