@@ -182,6 +182,7 @@ class CoverProbes(Agent):
 
     def result(self, lane, record, res):
         points.sample_lane_result(lane, res.status, res.cause)
+        points.sample_profile_result(lane, record.profile, points.result_kind(res.status, res.cause))
         if res.status == 2 and res.cause == 2:
             points.sample_double_hit("two_indices")
         pending = self.batches[lane]
@@ -209,9 +210,11 @@ class CoverProbes(Agent):
         return len([cycle for cycle in log[index:] if cycle <= last]) >= cycles + 1
 
     def answers(self, pending, expects):
-        for (_, res), expect in zip(pending, expects):
+        for (record, res), expect in zip(pending, expects):
             if res.status == 1 and expect.matches >= 2:
                 points.sample_double_hit("one_index")
+            if res.status == 1 and res.flow in expect.overflow:
+                points.sample_profile_overflow(record.lane, record.profile)
 
     def on_reset(self):
         self.finding = [None] * len(self.finding)

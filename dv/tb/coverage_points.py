@@ -18,6 +18,8 @@ ECC_FINDERS = ["lookup", "scrub", "read_back", "statistics"]
 LEVEL_LEAF = 12
 LEVEL_COUNTER = 13
 LEVEL_OVERFLOW = 15
+PROFILES = [0, 1, 2, 3]
+RESULT_KINDS = ["hit", "miss", "error", "conflict"]
 
 # bins left out of the cover points, with the reason that each cannot be reached in this build
 EXCLUDED = {
@@ -62,6 +64,29 @@ def sample_result(res, latency, clear):
 @CoverCross("top.lane.status_by_lane", items=["top.lane.lane", "top.lane.status"])
 @CoverCross("top.lane.cause_by_lane", items=["top.lane.lane", "top.lane.cause"])
 def sample_lane_result(lane, status, cause):
+    pass
+
+
+def result_kind(status, cause):
+    if status == 2:
+        return "conflict" if cause == 2 else "error"
+    return "hit" if status == 1 else "miss"
+
+
+# key profiles
+
+@CoverPoint("top.profile.lane", xf=lambda lane, profile, kind: lane, bins=LANES)
+@CoverPoint("top.profile.profile", xf=lambda lane, profile, kind: profile, bins=PROFILES)
+@CoverPoint("top.profile.kind", xf=lambda lane, profile, kind: kind, bins=RESULT_KINDS)
+@CoverCross("top.profile.kind_by_lane", items=["top.profile.lane", "top.profile.profile", "top.profile.kind"])
+def sample_profile_result(lane, profile, kind):
+    pass
+
+
+@CoverPoint("top.profile.overflow_lane", xf=lambda lane, profile: lane, bins=LANES)
+@CoverPoint("top.profile.overflow_profile", xf=lambda lane, profile: profile, bins=PROFILES)
+@CoverCross("top.profile.overflow_hit", items=["top.profile.overflow_lane", "top.profile.overflow_profile"])
+def sample_profile_overflow(lane, profile):
     pass
 
 
