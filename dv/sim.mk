@@ -86,6 +86,12 @@ write_errors_TOPLEVEL := ery_pce_top
 write_errors_PARAMS := SIZE=1
 write_errors_RANDOM_INIT := ery_pce_top
 
+SUITES += profile_random
+profile_random_MODULE := dv.tests.test_profile_random
+profile_random_TOPLEVEL := ery_pce_top
+profile_random_PARAMS := SIZE=1
+profile_random_RANDOM_INIT := ery_pce_top
+
 SUITES += soak
 soak_MODULE := dv.tests.test_soak
 soak_TOPLEVEL := ery_pce_top
