@@ -22,6 +22,7 @@ KINDS = ("hit", "miss", "error", "conflict")
 # each profile takes its own quarter of the flow indices
 FLOW_SPAN = REDUCED.flows // len(PROFILES)
 SPLIT_KINDS = (NodeKind.SPLIT_NODE, NodeKind.SPLIT_LEAF)
+SET_TRIES = 20
 
 
 def flow_range(profile):
@@ -129,27 +130,19 @@ class ProfileRandomTest(EryTest):
         env.host.set_inject(True)
         await env.ring.configure()
 
-        # one forest of every profile, a quarter of each held back for inserts
-        sets = mixed_rules(self.mix, env.seed % 1000 + 3, self.ip_rules, self.copies, rng)
-        rules = [rule for profile in PROFILES for rule in sets[profile]]
-        rng.shuffle(rules)
-        chosen = [rng.random() < 0.75 for _ in rules]
-        first = [rule for rule, take in zip(rules, chosen) if take]
-        spare_rules = [rule for rule, take in zip(rules, chosen) if not take]
-        builder = Builder(cfg)
-        result = builder.build(first)
+        builder, result, spare_rules = self.build_forest(env, rng)
         await env.load(result.commands)
         installed = [entry[0] for entry in result.placed]
-        spare_rules += list(result.unplaced)
         placed = {profile: sum(rule.profile == profile for rule in installed) for profile in PROFILES}
         bench.check(all(placed[profile] > 10 for profile in PROFILES), f"rules placed by profile {placed}")
-        splits = self.profile_splits(builder)
-        bench.check(splits > 0, "no tree splits on the profile after the initial build")
 
         overflow = OverflowRules(cfg)
         commands = []
         for index in range(cfg.ovf_entries // 2):
-            commands += overflow.write(index, spare_rules.pop(rng.randrange(len(spare_rules))))
+            held_back = [rule for rule in spare_rules if rule.profile == index % len(PROFILES)] or spare_rules
+            rule = rng.choice(held_back)
+            spare_rules.remove(rule)
+            commands += overflow.write(index, rule)
         await env.load(commands)
 
         keys = ProfileKeys(installed, overflow)
@@ -191,18 +184,21 @@ class ProfileRandomTest(EryTest):
             installed[installed.index(old)] = moved
             return builder.rewrite(old, moved).commands
 
+        # profiles in turn, so that each of them meets conflicts and double hits
         def overflow_write():
             index = rng.randrange(cfg.ovf_entries)
             draw = rng.random()
-            live = [rule for rule in installed if rule in builder.rule_id]
+            profile = rng.choice(PROFILES)
+            live = [rule for rule in installed if rule in builder.rule_id and rule.profile == profile]
             if draw < 0.15:
                 return overflow.clear(index)
             if draw < 0.45 and live:
                 rule = rng.choice(live)
                 flow = rule.flow if rng.random() < 0.4 else fresh_flow(rule.profile)
                 return overflow.write(index, rule, flow)
-            if spare_rules:
-                return overflow.write(index, rng.choice(spare_rules))
+            held_back = [rule for rule in spare_rules if rule.profile == profile] or spare_rules
+            if held_back:
+                return overflow.write(index, rng.choice(held_back))
             return []
 
         def stall(lanes, length):
@@ -272,6 +268,23 @@ class ProfileRandomTest(EryTest):
         self.check_tally(env)
         await env.check_final_stamp()
 
+    # One forest of every profile, a quarter of each held back for inserts. Rule sets are drawn until the
+    # built forest splits on the profile, because the builder may place every copy apart from its original.
+    def build_forest(self, env, rng):
+        first_seed = env.seed % 1000 + 3
+        for seed in range(first_seed, first_seed + SET_TRIES):
+            sets = mixed_rules(self.mix, seed, self.ip_rules, self.copies, rng)
+            rules = [rule for profile in PROFILES for rule in sets[profile]]
+            rng.shuffle(rules)
+            chosen = [rng.random() < 0.75 for _ in rules]
+            builder = Builder(env.cfg)
+            result = builder.build([rule for rule, take in zip(rules, chosen) if take])
+            if self.profile_splits(builder):
+                spare_rules = [rule for rule, take in zip(rules, chosen) if not take] + list(result.unplaced)
+                self.logger.info("rule sets of seed %d, %d profile splits", seed, self.profile_splits(builder))
+                return builder, result, spare_rules
+        env.bench.fail(f"no forest of {SET_TRIES} rule sets split on the profile")
+
     @staticmethod
     def profile_splits(builder):
         return sum(1 for tree in builder.live_trees() for node in builder.images[tree].nodes.values()
@@ -324,5 +337,6 @@ class ProfileMixRebuildTest(ProfileRandomTest):
     """The same with an IP-chain mix, fewer inserts and more rebuilds and batches."""
 
     mix = "ipc"
-    weights = {"insert": 3, "delete": 2, "rewrite": 3, "batch": 4, "rebuild": 3, "overflow": 3, "plant": 1,
+    steps = 80
+    weights = {"insert": 3, "delete": 2, "rewrite": 3, "batch": 4, "rebuild": 2, "overflow": 3, "plant": 1,
                "stall": 2, "fence": 1}
