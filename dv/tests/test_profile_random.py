@@ -12,6 +12,7 @@ from dv.model import (DIM_PROFILE, OVF_CODE, PROFILE_ETH, PROFILE_IP, PROFILE_MA
 from dv.model.commands import Opcode
 from dv.model.config import REDUCED
 from dv.tb import EryTest
+from dv.tb.coverage_points import result_kind
 from dv.tb.stream import ReadyPattern
 from dv.tb.traffic import NEAR_MAKERS, frame_length
 
@@ -31,13 +32,6 @@ def flow_range(profile):
 
 def with_profile(rules, profile, offset=0):
     return [Rule(rule.flow + offset, rule.value, rule.lengths, profile) for rule in rules]
-
-
-def result_kind(verdict):
-    status, cause, _ = verdict
-    if status == 2:
-        return "conflict" if cause == 2 else "error"
-    return "hit" if status == 1 else "miss"
 
 
 def chain(commands):
@@ -313,7 +307,7 @@ class ProfileRandomTest(EryTest):
         tally = {(lane, profile, kind): 0 for lane in LANES for profile in PROFILES for kind in KINDS}
         for lane, board in zip(LANES, env.scoreboards):
             for record, res in board.kept:
-                tally[(lane, record.profile, result_kind(res.verdict()))] += 1
+                tally[(lane, record.profile, result_kind(res.status, res.cause))] += 1
             board.kept = None
         for lane in LANES:
             counts = {profile: {kind: tally[(lane, profile, kind)] for kind in KINDS} for profile in PROFILES}
