@@ -536,3 +536,45 @@ specification's key bound by the tests named in the row.
        says so beside the credit rules.
      - ``withdrawn_reservations_keep_key_share``, ``random_updates_keep_key_share`` and
        ``sustained_key_rate`` (``admit``), ``MaintenanceProgressTest`` (``protect``)
+
+Review of the key-profile change
+--------------------------------
+
+The plan for key profiles was reviewed before its RTL was written. The three faults below were found in
+it and fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 50
+     - The Ethernet profile carried the raw VLAN TCI, priority bits on top. The usual match on tag
+       presence and VID with the priority open (mask 0x1FFF) is then no prefix and expands into 8 to 16
+       entries per megaflow, 64 to 256 for a double tag, so the 81,920 slots hold at most about 10,000
+       single-tagged L2 megaflows.
+     - serious
+     - Each tag is carried as {present, VID[11:0], PCP[2:0]}, so a VID match is one 13-bit prefix. DEI is
+       not carried.
+     - ``make builder-full`` (65,536 single-tagged L2 megaflows with VID and MACs exact and the priority
+       open build at full size with one entry each), ``VlanPresenceTest``, ``ProfileMixAclTest`` and
+       ``ProfileMixRebuildTest`` (``profile_random``)
+   * - 51
+     - An untagged frame and a priority-tagged frame with VID 0 had equal keys (TCI 0), so an untagged
+       megaflow and a tagged VID-0 megaflow of the same port and MAC both hit, a conflict on every
+       untagged frame.
+     - serious
+     - The present bit tells them apart. The innermost EtherType is carried, and the tag protocol
+       identifier is not, so 802.1Q and 802.1ad outer tags are told apart by the context.
+     - ``VlanPresenceTest``
+   * - 52
+     - The parser rejected a split node on dimension 13 as BAD_NODE, so every tree that splits on the
+       profile would fail to load.
+     - minor
+     - Dimension 13 is accepted with a threshold of at most 3, and codes 14 and 15 stay invalid.
+     - ``ProfileNodeValidationTest``, ``profile_splits`` (``cmd_parse``), ``ProfileSplitTest``,
+       ``ProfileMixAclTest``

@@ -86,6 +86,14 @@ initial state.
      - ``ery_pce_top``
      - reduced
      - ``dv/tests/test_update.py``
+   * - ``profile``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_profile.py``
+   * - ``profile_random``
+     - ``ery_pce_top``
+     - reduced
+     - ``dv/tests/test_profile_random.py``
    * - ``protect``
      - ``ery_pce_top``
      - reduced
@@ -186,6 +194,15 @@ initial state.
      - ``ery_ovf_mask_fifo_tb``
      - reduced
      - ``dv/unit/test_ovf_mask_fifo.py``
+
+``make builder-full`` builds three sets of 65,536 megaflows at full size with the tree builder alone, in
+Python: single-tagged Ethernet-only megaflows with the VID and both MACs exact and the priority open,
+tunnel-outer megaflows, and a mix of the IP mixes with both. It checks that each set fits the eight live
+trees and the overflow table, that every Ethernet-only and tunnel-outer megaflow takes one entry, that a
+forest of several profiles splits on the profile, and that the model answers 700 to 2,100 sampled keys of
+every profile as an independent walk of the emitted node, slot and overflow writes does. It took 315 s
+on an idle machine, over the two minutes that a step of ``make test`` may take, so it is a target of its
+own outside CI.
 
 Existing tests
 --------------
@@ -679,6 +696,114 @@ commits, rollbacks and pops at random rates against a list of committed masks.
        every rule in every cycle of both lanes, outputs ready, sweep stopped, the first four pairs
        left out of the rate
      - the specification's flush rate, model, statistics model
+   * - ``profile``
+     - ``ProfileCompareTest``
+     - keys of every profile on one set of container bits hit only the rule slot or overflow entry of
+       their own profile, before and after slots and entries are rewritten with other profiles, and two
+       slots of one profile on those bits give error cause 2, also at every step's stamp
+     - a rule of profile 1 and one of profile 2 with equal value and lengths in one leaf row, overflow
+       entries of profiles 1 and 2 with equal value and mask, three single-token or batched steps 150
+       cycles apart, keys of profiles 0 to 3 in every cycle of both lanes
+     - model, and the answer of each step by stamp and profile
+   * - ``profile``
+     - ``VlanPresenceTest``
+     - untagged keys hit the untagged megaflow, VID-0 keys with PCP 0 and priority-tagged keys (VID 0,
+       PCP 1 to 7) hit the VID-0 megaflow, VID-100 keys the trunk megaflow, VID-1 keys and keys of the
+       other profiles miss, and no key gets a conflict
+     - an untagged megaflow (tag presence bit, length 1) and a VID-0 megaflow (presence and VID, length
+       13) of profile 1 on one port and destination MAC in one leaf row, a VID-100 megaflow in another
+       tree, 60 keys in each lane with random EtherType, source MAC and inner tag
+     - model, and the megaflow of each key
+   * - ``profile``
+     - ``ProfileSplitTest``
+     - no stamp inside the split's batch in either lane, keys of all four profiles answered at the
+       stamps before and after it in both lanes, the moved rules hitting their flow at every stamp and
+       the new rules missing until the batch and hitting after it
+     - a root split on the profile (dimension 13, threshold 1) over two leaf rows holding rules of
+       profiles 0 and 1 and of 2 and 3 on the same container bits, copies in four new leaf rows, then one
+       batch of a root on the profile, two level-1 split-leaf nodes on the profile (thresholds 0 and 2)
+       and one new rule of each profile, then the deletes of the old rows, keys of every profile in every
+       cycle of both lanes
+     - model, and the answer of each rule by stamp and profile
+   * - ``profile``
+     - ``OverflowProfileTest``
+     - keys of profiles 0 to 2 hit only the overflow entry of their own profile, every key of profile 3
+       hits the catch-all entry of profile 3, an invalid catch-all of profile 0 hits nothing, an entry
+       rewritten to another profile conflicts with that profile's entry (cause 2), and a valid catch-all
+       of profile 1 takes every key of profile 1
+     - entries of profiles 0 to 2 with one value and mask, an entry of profile 3 with mask zero and an
+       invalid one of profile 0 with mask zero, three steps 150 cycles apart, keys of every profile in
+       every cycle of both lanes
+     - model, and the answer of each step by stamp and profile
+   * - ``profile``
+     - ``ProfileTreeMoveTest``
+     - a tunnel-outer megaflow moved between live trees with every profile-2 key hitting its one flow
+       index, also at the stamp where both copies are in place, error cause 2 while a copy with another
+       index is in the old slot, profile-0 keys hitting the IP rule of the same bits throughout and keys
+       of profiles 1 and 3 missing
+     - a profile-2 rule (context, outer destination /120 of an IPv4-mapped address, VNI, VXLAN port) in
+       tree 0 and a profile-0 rule of the same bits and another index in tree 2, the copy written to tree
+       1, the delete and the second index added and removed in four steps 200 cycles apart, keys in every
+       cycle of both lanes
+     - model, and the answer of each step by stamp and profile
+   * - ``profile``
+     - ``ProfileReadBackTest``
+     - reads of two rule slots and two overflow entries in both lanes before their writes, after them
+       and after rewrites with other profiles, each the model's codeword at the read's token, with the
+       profile bits (rule data [394:393], overflow data [690:689]) as written
+     - writes of slots of profiles 1 and 3 and entries of profiles 2 and 3, then rewrites to profiles 2
+       and 0, with 24 reads among them, keys in lane 0
+     - model, and the written profiles
+   * - ``profile``
+     - ``ProfileNodeValidationTest``
+     - OK for a split on dimension 13 with threshold 3, BAD_NODE for threshold 4 and above and for
+       dimensions 14 and 15 on split nodes and split leaves, RESERVED for dw3 [18:17] on NODE_WR, MAP_WR
+       and NOP and for dw3 [19] on SLOT_WR, LANE_TOKENS of both lanes rising by the accepted commands
+       only, CMD_ERRORS by the rejected ones, and every probe key of every profile answering the same
+       before and after
+     - rules of profiles 0 to 3 on one port in one leaf row, 14 node and reserved-bit cases among keys
+       in every cycle of both lanes, probes of every rule under every profile in both lanes before and
+       after
+     - model, the planned statuses
+   * - ``profile``
+     - ``ProfileEccTest``
+     - a single error in either profile bit of a rule slot (cause 1) and of an overflow entry (cause 3)
+       gives error results in both lanes until the scrubber corrects it, ECC_CORRECTED rising by two,
+       and a double error in both profile bits gives error results until the row is rewritten, with
+       ECC_CORRECTED unchanged and ECC_UNCORRECTED equal to the logged uncorrectable events, the scrub and
+       lookup log entries the model gives, and no key of another profile or group ever hitting the
+       rule's or entry's flow
+     - a profile-1 rule slot on a leaf row that every key reads and a profile-2 overflow entry, errors
+       planted by injection at bits 393, 394, 689 and 690 and at both bits of each, keys of every profile
+       at half rate in both lanes, the scrub walk run for one pass for the double errors
+     - model, error log model
+   * - ``top_full``
+     - ``FullSizeProfileTest``
+     - every answer of keys of every profile as the model gives it, every key of both lanes at exactly
+       LAT, LAT at most 48, hits of profiles 0, 1 and 2 in each lane
+     - a forest of 150 ACL, Ethernet-only and tunnel-outer megaflows from the mixed generator at full
+       size, 300 keys of profiles 0 to 3 on both lanes, with 20 flow rewrites while the keys run
+     - model, the specification's limit
+   * - ``profile_random``
+     - ``ProfileMixAclTest``
+     - every result of both lanes against the model at its stamp (order, tag, stamp, latency and answer),
+       a forest that splits on the profile (dimension 13) after its first build, more than 10 placed rules
+       of each profile, and more than 20 hits and 20 misses of each profile in each lane
+     - one forest of an ACL mix (profile 0), Ethernet-only (profile 1) and tunnel-outer (profile 2)
+       megaflows, and copies of 40 IP rules as profile 3 with other flow indices, a quarter held back;
+       110 random steps of inserts with leaf splits, deletes, flow rewrites, batches of up to 14 tokens of
+       rewrites and overflow writes closed by a FENCE at times, rebuilds into the spare with a map swap,
+       overflow writes that hold a held-back rule, repeat a tree rule with its own or another flow index,
+       or clear the entry, double-bit errors planted in an overflow entry or a rule slot and written clean
+       60 to 200 cycles later, and output stalls of one or both lanes; keys in both lanes near the rules
+       and entries of their own profile, a fifth of them inside a rule's prefixes with another profile,
+       and random keys of every profile
+     - model
+   * - ``profile_random``
+     - ``ProfileMixRebuildTest``
+     - as ``ProfileMixAclTest``
+     - as ``ProfileMixAclTest`` with an IP-chain mix, 80 steps, fewer inserts and more rebuilds and batches
+     - model
    * - ``top_full``
      - ``FullSizeLatencyTest``
      - LATENCY, CONFIG0 and CONFIG1 at full size, every key of both lanes at exactly LAT, LAT at most 48
@@ -1345,6 +1470,23 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - reads of this and of another lane, tree and level, back-to-back reads of different slots, reads
        beside scrub reads, on rows written with and without errors
      - the codewords written
+   * - ``leaf_stage``
+     - ``profile_selects_slot``
+     - a key hits only the slot of its own profile, 43 hits and 9 misses exactly
+     - one set of container bits written under profiles 1 and 2, then under all four, keys of every profile
+     - model, and the test's own count
+   * - ``leaf_stage``
+     - ``conflict_within_profile``
+     - two flows of profile 3 on the key's bits conflict, and a slot of profile 0 on the same bits neither
+       adds a conflict nor hides one
+     - rules of profiles 3 and 0 in one row, keys of profiles 0 and 3
+     - model
+   * - ``leaf_stage``
+     - ``random_profiles``
+     - every tree result of a random key stream against the model
+     - random rules of all four profiles, keys of every profile, among them keys of a written rule under
+       another profile
+     - model
    * - ``ram``
      - ``macro_choice_and_tiling``
      - the macro that each RAM wrapper above the flop limit is tiled from, and its tile count
@@ -1567,6 +1709,13 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - keys and single tokens in every cycle, overdue scrub requests present in half the cycles at random,
        M = 2, over 6,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``key_fields_reach_slot``
+     - the profile, length and tag of every accepted key in its key slot, in acceptance order, at least
+       500 checked slots of each profile
+     - keys of random profile with extreme lengths and tags, every admission test also driving random
+       profiles
+     - the test's own stimulus
    * - ``admit``
      - ``sustained_key_rate``
      - at least W − ⌈W/N⌉ − B − 1 keys in every window of W cycles, for every W from 1 to 256 and for
@@ -1797,6 +1946,14 @@ the sweep's request for the flow before, and the lane reads the bank in that slo
 hits. Both tests check the counter invariant. The rules that decide each outcome are stated in the
 interface specification, mostly under Ordering and Completions.
 
+Rows 50 to 52 of the design review come from the key-profile change. Row 50 is covered by ``make
+builder-full``, whose set of 65,536 single-tagged L2 megaflows builds at full size with one entry per
+megaflow, and by the profile suites. Row 51, an untagged and a VID-0 tagged megaflow of one port and
+MAC, is covered by ``VlanPresenceTest``, and row 52, splits on dimension 13, by
+``ProfileNodeValidationTest`` and ``ProfileSplitTest``. ``ProfileSplitTest`` also writes a leaf split
+under a node on the profile while keys of every profile enter both lanes in every cycle, and
+``ProfileTreeMoveTest`` moves a megaflow between trees under the tunnel-outer profile.
+
 A second FENCE or FLUSH that reaches the parser while the first is held by stalled outputs is covered
 by ``FencePairTest``. The same rule is also checked in the units, where the ``cmd_parse`` unit test
 ``fence_holds_the_next`` holds the second fence and every command behind it until the first is done,
@@ -1974,6 +2131,15 @@ COUNT_ERROR, which the model does not give and ``CounterSaturationTest`` samples
      - 0, 1 and 2, from bits [1:0] of the read status word
      - the completion of every read
      - ``readback``
+   * - ``top.profile.kind_by_lane``
+     - lane (0, 1) × profile (0 to 3) × kind (hit, miss, error, conflict), where error is cause 1 or 3
+       and conflict is cause 2
+     - every result, with the profile the key carried in ``tuser``
+     - ``profile_random``
+   * - ``top.profile.overflow_hit``
+     - lane (0, 1) × profile (0 to 3)
+     - every hit whose flow index the model finds in a matching overflow entry
+     - ``profile_random``
 
 Bins that no test can reach have no bin of their own, and the ``excluded`` section of each exported
 file lists them with their reasons:
@@ -2062,6 +2228,18 @@ more test has failed than without the fault (``COCOTB_MAX_FAILURES``), because o
 without the fault and fails with it kills the fault. The results name that test. ``dv/mutants/results.tsv`` keeps the last outcome of each fault, and ``dv/mutants/waivers.tsv`` gives the basis of each surviving fault:
 proved equivalent, or waived with a reason, at most two.
 
+Rows M71 to M74 were drawn on given lines (``draw.py --lines``) to aim at the key profile: the leaf
+stage's compare of each slot's profile and the slot hit that uses it, the line of the overflow entry's
+valid and profile compare, and the node stage's threshold compare that follows the dimension select.
+Each names ``profile_random:ProfileMixAclTest``. The operator drawn for the overflow line drops the valid
+term, and the draw takes each line once, so the profile compare of an overflow entry has no row of its
+own. The select of dimension 13 (``key_dim`` in ``ery_pkg``, called by the root and node stages) has no
+row either, because no operator of the list applies to its lines. The overflow proof checks that each key's
+compare sees its own profile, and the root and node stage proofs check that a split on dimension 13
+compares the key's profile. In trials outside the table, a copy without the overflow entry's profile
+compare failed ``entries_hit_only_their_own_profile`` (``overflow``), and a copy that forced the profile to
+0 in the root or a level stage failed those stages' proofs.
+
 Gate-level runs
 ---------------
 
@@ -2121,6 +2299,14 @@ These runs were made by hand and are not part of the target.
 
 The same properties run as concurrent assertions in simulation. ``dv/formal/<unit>_sva.sv`` holds a
 checker module and binds it into the unit, and ``dv/sim.mk`` adds every such file to every suite.
+
+The key profile added properties to five harnesses. The admission proof checks that the profile of each
+key reaches its slot (``key_profile_kept``, ``key_profile_in_flight``), the root and node stage proofs
+that a split on dimension 13 compares the key's profile, zero-extended (``profile_split``), and the lane
+proof that each tree stage sees the profile of the key beside it (``profile_beside_key``). The lane proof
+keeps the slot payloads as registers rather than free values, which lengthened it from about 30 s to
+75 s. The leaf stage's proof takes a free key profile, and the overflow proof checks that each key's
+compare sees its own profile.
 
 .. list-table::
    :header-rows: 1
