@@ -124,7 +124,8 @@ A node may split on the profile as dimension 13, zero-extended like the port fie
 several profiles can separate them near its root. It is one more input of the dimension multiplexer of
 the root and of every level. The leaf compares each slot's profile beside its seven prefix matches, and
 the overflow table compares each entry's profile beside its masked value, both in the cycle of the
-existing compare. The two bits sit above the valid bit in the rule and overflow formats, so the rule
+existing compare. The leaf registers each slot's profile match in the read cycle and joins it to the
+slot's hit in the compare cycle, so the stage keeps its four cycles. The two bits sit above the valid bit in the rule and overflow formats, so the rule
 codeword grows to 405 bits and the overflow codeword to 702, with the same number of check bits.
 
 Admission and slot scheduling
@@ -496,7 +497,10 @@ The single-port wrapper picks the macro that needs the fewest tiles among those 
 quarter of the bits they allocate, and the fewest wasted bits among those on a tie. Where no macro is
 that close, it picks the fewest wasted bits and then the fewest tiles. The two-port wrapper picks the
 fewest wasted bits and then the fewest tiles. The macros cost about the same area per bit, so the tile
-count mostly sets the wiring and the output mux.
+count mostly sets the wiring and the output mux. The mux's one-hot read-row register has one copy per
+column of macros, each driving the read-data bits of its own column. A single copy drove all 405 bits of
+a rule RAM, and its fan-out of about 430 pins, with the mux and one check group's syndrome tree behind it,
+was the latest path of the reduced top by the synthesis estimate, which missed the clock by 6 ps on it.
 
 .. list-table::
    :header-rows: 1
