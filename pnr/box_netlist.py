@@ -61,6 +61,56 @@ def outputs_of(cell, pins):
     return found
 
 
+def merge_clones(lines, start, end, prefix, output_name):
+    """Merge the inverters that the resizer cloned on the inverted output of a flip-flop
+    prefix.output_name[i], so that one net carries the copy's true value. Each clone's readers take the
+    first inverter's output net and the clone is dropped, which changes no function. Returns the lines and
+    the names of the dropped clones."""
+    cells = statements(lines, start, end)
+    own = re.compile(re.escape("\\" + prefix + "." + output_name) + r"\[\d+\]\$")
+    readers = {}
+    for index, (_, _, _, _, pins) in enumerate(cells):
+        for pin, net in pins.items():
+            if pin not in OUTPUT_PINS:
+                readers.setdefault(net, []).append(index)
+    renames = {}
+    dropped = set()
+    for first, last, cell, name, pins in cells:
+        if not own.match(name) or "QN" not in pins:
+            continue
+        clones = readers.get(pins["QN"], [])
+        if len(clones) < 2 or any(len(cells[index][4]) != 2 or not cells[index][2].startswith("INV")
+                                  for index in clones):
+            continue
+        clones = sorted(clones, key=lambda index: cells[index][3])
+        kept = cells[clones[0]][4]["Y"]
+        for index in clones[1:]:
+            renames[cells[index][4]["Y"]] = kept
+            dropped.add(index)
+    if not renames:
+        return lines, []
+
+    # a clone's output may only be read by cell pins, never by a port or an assign, and its declaration goes
+    declared = {number for number in range(start + 1, end)
+                if re.match(r"^\s*wire\s+(" + "|".join(re.escape(net) for net in renames) + r")\s*;", lines[number])}
+    text = "".join(line for number, line in enumerate(lines[start:end], start) if number not in declared)
+    for net in renames:
+        uses = len(re.findall(r"(?<![\w\\$])" + re.escape(net) + r"(?![\w$\[])", text))
+        pin_uses = sum(1 for _, _, _, _, pins in cells for value in pins.values() if value == net)
+        if uses != pin_uses:
+            raise NetlistError(f"the cloned net {net} is used outside cell pins")
+    drop_lines = declared | {line for index in dropped for line in range(cells[index][0], cells[index][1] + 1)}
+    pattern = re.compile(r"\(\s*(" + "|".join(re.escape(net) for net in renames) + r")\s*\)")
+    merged = []
+    for number, line in enumerate(lines):
+        if number in drop_lines:
+            continue
+        if start < number < end:
+            line = pattern.sub(lambda match: "(" + spaced(renames[match.group(1)]) + ")", line)
+        merged.append(line)
+    return merged, sorted(cells[index][3] for index in dropped)
+
+
 def extract(cells, prefix, output_name):
     """The flip-flops named prefix.*, the ties and gates that feed them, and for each flip-flop
     prefix.output_name[i] the chain of buffers and inverters behind it up to the last net that carries its
@@ -137,10 +187,20 @@ def extract(cells, prefix, output_name):
         outputs[int(match.group(2))] = best[0]
     if not outputs or sorted(outputs) != list(range(len(outputs))):
         raise NetlistError(f"the flip-flops {prefix}.{output_name}[i] are missing or not numbered from 0")
-    if len(clocks) != 1 or len(clears) != 1:
-        raise NetlistError(f"the flip-flops of {prefix} take {len(clocks)} clock nets and {len(clears)} clear nets, "
+    # the clock tree may split the flip-flops over several leaf nets, each a chain of buffers from one root
+    def clock_root(net):
+        while net in driver:
+            _, _, cell, _, pins = cells[driver[net]]
+            if len(pins) != 2 or not re.match(r"^(BUF|HB)", cell):
+                break
+            net = next(value for pin, value in pins.items() if pin not in OUTPUT_PINS)
+        return net
+
+    roots = {clock_root(net) for net in clocks}
+    if len(roots) != 1 or len(clears) != 1:
+        raise NetlistError(f"the flip-flops of {prefix} take {len(roots)} clock roots and {len(clears)} clear nets, "
                            "not one each")
-    return sorted(chosen), outputs, clocks.pop(), clears.pop()
+    return sorted(chosen), outputs, roots.pop(), sorted(clocks), clears.pop()
 
 
 def main():
@@ -159,8 +219,10 @@ def main():
     try:
         lines = args.netlist.read_text().splitlines(keepends=True)
         start, end = find_module(lines, args.module)
+        lines, clones = merge_clones(lines, start, end, args.prefix, output_name)
+        start, end = find_module(lines, args.module)
         cells = statements(lines, start, end)
-        chosen, outputs, clock, clear = extract(cells, args.prefix, output_name)
+        chosen, outputs, clock, leaves, clear = extract(cells, args.prefix, output_name)
     except NetlistError as error:
         print(f"box_netlist: {error}", file=sys.stderr)
         return 1
@@ -183,7 +245,8 @@ def main():
 
     # a clock or clear net that already has its port's name, as in a netlist straight from synthesis, is the
     # port itself, because an assign of a net to itself gives it a second driver
-    joined = [(net, port) for net, port in ((clock, clock_port), (clear, clear_port)) if net != port]
+    joined = [(net, port) for net, port in [*((leaf, clock_port) for leaf in leaves), (clear, clear_port)]
+              if net != port]
     clash = ({net for net, _ in joined} | inside) & {clock_port, clear_port, output_port}
     if clash:
         print(f"box_netlist: the net {sorted(clash)[0]} has the name of another port of the box", file=sys.stderr)
@@ -211,6 +274,8 @@ def main():
 
     args.output.write_text("".join(kept))
     args.box_output.write_text("".join(body))
+    for name in clones:
+        print(f"{args.prefix}: merged the cloned inverter {name.strip()}")
     print(f"{args.prefix}: {len(chosen)} cells into {args.box}, {width} outputs")
     return 0
 
