@@ -334,7 +334,8 @@ def malformed_commands(cfg, target):
     add(slot_write(tree, cfg.leaf_rows, slot, rule), CmdStatus.BAD_ROW)
     add(slot_write(tree, 0x800 | row, slot, rule), CmdStatus.BAD_ROW)
 
-    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 13, 0, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 14, 0, 0)), CmdStatus.BAD_NODE)
+    add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 13, 4, 0)), CmdStatus.BAD_NODE)
     add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 9, 0x10000, 0)), CmdStatus.BAD_NODE)
     add(node_write(tree, 1, 0, Node(NodeKind.SPLIT_LEAF, 11, 0x100, 0)), CmdStatus.BAD_NODE)
     add(node_write(tree, cfg.levels, 0, Node(NodeKind.SPLIT_NODE, 9, 5, 0)), CmdStatus.BAD_NODE)
