@@ -104,7 +104,7 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: filelist
 
 # mutants of every unit whose tests pass; each row runs on a copy of the repository, and the runs take
 # their slots from the job server
-MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs,profile_random
+MUTANT_SUITES := cmd_parse,cmd_fetch,cmd_cpl,leaf_stage,ram,stats,export,err_log,scrub,admit,top,update,protect,stats_top,overflow,read_back,ovf_mask_fifo,regs,top_full
 
 # Given together with test, the mutants wait for it and take the baseline of a row that names a whole suite from
 # its results where test ran that suite through suite-% on $(SIM), as the row does. The suites that test runs on the

@@ -2231,7 +2231,9 @@ proved equivalent, or waived with a reason, at most two.
 Rows M71 to M74 were drawn on given lines (``draw.py --lines``) to aim at the key profile: the leaf
 stage's compare of each slot's profile and the slot hit that uses it, the line of the overflow entry's
 valid and profile compare, and the node stage's threshold compare that follows the dimension select.
-Each names ``profile_random:ProfileMixAclTest``. The operator drawn for the overflow line drops the valid
+Each names the quickest suite that was seen to kill it: ``leaf_stage`` for the two leaf rows, ``overflow``
+for the overflow row and ``top_full`` (``FullSizeProfileTest``) for the node stage's row, whose fault none
+of the unit suites reaches. Each also failed ``ProfileMixAclTest`` (``profile_random``). The operator drawn for the overflow line drops the valid
 term, and the draw takes each line once, so the profile compare of an overflow entry has no row of its
 own. The select of dimension 13 (``key_dim`` in ``ery_pkg``, called by the root and node stages) has no
 row either, because no operator of the list applies to its lines. The overflow proof checks that each key's
