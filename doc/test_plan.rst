@@ -2527,6 +2527,10 @@ for run time.
      - 21.9 minutes (1,303 s in make)
      - 211, 18, 426, 3,846, 1,333, 3,047
      - 8,881
+   * - ``.ci/run`` held to two cores, clean clone, empty ``HOME``, with key profiles
+     - 100.2 minutes (6,001 s in make)
+     - 294, 21, 626, 6,433, 1,634, 2,079
+     - 11,087
 
 Both runs passed, on the tree of commit ``b848fa2`` (two cores) and ``4cdc13a`` (eight cores), which
 differ in documents only. In the two-core run, ``make test`` spent 790 s of CPU on the reduced top's
@@ -2534,3 +2538,11 @@ Verilator build from an empty cache, 693 s on the unit builds, 2,635 s on the re
 on Verilator and 842 s on the suites on the team's simulator. Other jobs ran on the machine's other cores
 during that run, and the same top-level suites took 1,633 s in a run on six cores of an otherwise idle
 machine. The longest top-level jobs are ``overflow_top`` and ``regs``, the next candidates for parts.
+
+The third run passed on the tree of commit ``f8ffb09``, which adds the key profiles, and was over the
+90-minute target. During most of it the machine's other six cores ran layouts, equivalence checks, the
+gate-level runs and a second run of ``make test``, ``make coverage`` and ``make mutants``. In it
+``make test`` spent 1,119 s of CPU on the reduced top's Verilator build and 6,433 s in all, against
+4,268 s in the first run, of which the new suites ``profile`` (99 s), ``profile_random`` (182 s) and the
+test ``FullSizeProfileTest`` (about 100 s) account for less than a fifth. The eight-core run was not
+repeated on this tree.

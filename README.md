@@ -3,9 +3,10 @@
 Eryngium-PCE is an algorithmic packet classifier for a 2x100GbE DPU. It classifies 336-bit keys against
 up to 65,536 non-overlapping megaflows held in a forest of decision trees in SRAM, with a fixed latency
 for every key. Table updates arrive as commands on a host ring and travel the lookup pipeline as tokens,
-so every key sees exactly the writes that entered its lane before it. Each flow's packets, bytes and
-last-hit time are counted and exported to a second host ring. The block runs on one 575 MHz clock in
-the ASAP7 PDK.
+so every key sees exactly the writes that entered its lane before it. Each key carries a profile (IP,
+Ethernet only, tunnel outer, or one left to software) that every rule matches exactly, so megaflows of
+all profiles share one forest. Each flow's packets, bytes and last-hit time are counted and exported to
+a second host ring. The block runs on one 575 MHz clock in the ASAP7 PDK.
 
 ```
                  +-----------+   +-----------------------------------+   +---------------+
@@ -25,20 +26,26 @@ The interface is specified in `doc/interface.rst`, the microarchitecture in `doc
 review of the plan in `doc/design_review.rst` and the tests in `doc/test_plan.rst`. Software uses the
 register header `include/ery_pce_regs.h`.
 
-## Release 1.0
+## Releases
+
+Release 1.1 (RTL of commit 020712a) adds key profiles, the first item of the requirements' later work,
+with its tests, proofs and mutant rows, and the layout, equivalence, gate-level and full-size synthesis
+runs of the results table, all on that RTL. The read-row select of the macro-tiled RAMs now has one copy
+per column of macros, which brought the reduced top's synthesis estimate back within the clock. No data
+corruption or hang is known.
 
 Release 1.0 (commit 317e585) has every feature of the requirements' first release and none of their
-later work. No data corruption or hang is known. Since the release, two RTL files have changed. The
-admission unit no longer earns a token credit for a reserved maintenance slot that stays empty, which
-had let keys fall below their share (`doc/design_review.rst`, row 49). The error log sizes its entry
-count from its depth. The CI targets, the admission unit's and the error log's layouts and equivalence
-proofs, the top-level mutant proofs and the full-size synthesis were run again on the present RTL. The
-gate-level runs were not, and the results table says so in their rows.
+later work. After it, the admission unit stopped earning a token credit for a reserved maintenance slot
+that stays empty (`doc/design_review.rst`, row 49), and the error log sized its entry count from its
+depth.
 
 ## Features
 
 - Two lanes, each with its own admission, pipeline, copy of every table and token FIFO, behind two
   AXI4-Stream key inputs and result outputs, a 256-bit AXI4 master, an AXI4-Lite slave and `irq`.
+- Key profiles: a 2-bit profile in `tuser` bits 31:30, held in every rule slot and overflow entry and
+  compared exactly, and a split on the profile as dimension 13. The container layouts of the IP,
+  Ethernet-only and tunnel-outer profiles are given in `doc/interface.rst`.
 - Admission with a registered `tready`, a token credit with a reserved share of one slot in N, result
   credits equal to the credit loop, maintenance slots of alternating parity and a 32-bit token stamp.
 - A tree forest generated from the configuration struct: a root in registers, SRAM levels of three
@@ -76,7 +83,8 @@ scripts are described in `tools/README.rst`.
 
 `SIM=verilator` runs the `test` suites on the Verilator builds of `coverage`, and `TEST_JOBS` (the core
 count unless given) sets the jobs that the targets of one call share. Outside CI, `make model` runs the
-Murphi protocol models and `make synth` synthesizes the full-size top. `make pnr` lays out the reduced
+Murphi protocol models, `make builder-full` builds three sets of 65,536 megaflows at full size with the
+tree builder alone (about five minutes) and `make synth` synthesizes the full-size top. `make pnr` lays out the reduced
 top unit by unit (the units of `pnr/units.mk`) from one `pnr/config.mk` and one `syn/ery_pce.sdc`, as
 described in `tools/README.rst` under Layout. `make pnr-equiv` proves each routed netlist equal to its
 RTL, and `make gls` runs one top-level test and a reset check on the synthesized netlist from X.
@@ -103,41 +111,42 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Quantity | Target | Measured | Met | Make target |
 | --- | --- | --- | --- | --- |
 | Lint and elaboration, full and reduced sizes | clean | clean | yes | `make lint elab` |
-| Unit and top-level tests with assertions | every test passes | 253 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
-| Reduced top-level suites on the team's simulator | every test passes | 117 tests, all pass but `FlushRateTest` (expected failure); 904 s on six cores, 4,632 s of CPU | no | `make release-top` |
-| Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical | yes | `make test` (`top_full`, `FullSizeLatencyTest`) |
+| Unit and top-level tests with assertions | every test passes | 275 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
+| Reduced top-level suites on the team's simulator | every test passes | 127 tests, all pass but `FlushRateTest` (expected failure); 2,250 s on four cores of a shared machine, 6,634 s of CPU, RTL of release 1.1 | no | `make release-top` |
+| Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical, also for keys of every profile | yes | `make test` (`top_full`, `FullSizeLatencyTest`, `FullSizeProfileTest`) |
 | Latency, reduced size, every key | identical | 24 cycles, identical | yes | `make test` (`top_1` to `top_4`) |
 | Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | yes | `make test` (`top_3`, `SaturatedUpdatesTest`) |
 | Keys per cycle, keys, updates and maintenance saturated, 100,000 cycles, admission alone | at least 7 in 8 per lane, sustained | 0.8750 (87,496 keys) with one maintenance opportunity in 8 ticks, 0.8749 (87,491) in 2; every window of W cycles at least 7W/8 − B − 1 | yes, as a sustained rate (see known issues) | `make test` (`admit`, `sustained_key_rate`) |
-| The same at the top level, 6,000 cycles | as above | 0.8728 to 0.8732 per lane, 0.8750 after the first 1,000 cycles; every window within 7W/8 − B − 1 | yes, as above | `make test` (`protect`, `MaintenanceProgressTest`) |
-| Table writes, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s, no key dropped | 270.2 and 270.9 M/s, no key dropped | yes | `make test` (`top_4`, `WriteRateTest`) |
-| The same with keys in bursts of 100 cycles and gaps of 93, source of 30 keys | 100 M/s, no key dropped | 271.3 and 270.9 M/s, no key dropped, at most 29 keys held | yes | `make test` (`top_4`, `BurstyWriteRateTest`) |
+| The same at the top level, 6,000 cycles | as above | 0.8728 to 0.8730 per lane, 0.8750 after the first 1,000 cycles; every window within 7W/8 − B − 1 | yes, as above | `make test` (`protect`, `MaintenanceProgressTest`) |
+| Table writes, both lanes offered 297.6 Mpps, host read latency 256 cycles | 100 M/s, no key dropped | 271.8 and 270.7 M/s, no key dropped | yes | `make test` (`top_4`, `WriteRateTest`) |
+| The same with keys in bursts of 100 cycles and gaps of 93, source of 30 keys | 100 M/s, no key dropped | 271.6 M/s in each lane, no key dropped, at most 29 keys held | yes | `make test` (`top_4`, `BurstyWriteRateTest`) |
 | Overflow writes only, as above | 100 M/s, no key dropped | 134.6 M/s per lane, no key dropped | yes | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Export sweep, saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow (reduced size), 7.3 ms a pass computed for full size | n/a | `make test` (`stats_top`, `SweepProgressTest`) |
 | Delete and flush pairs under keys of every rule in both lanes | about LAT + 20 = 44 cycles a pair (specification) | 53.7 cycles a pair | no | `make test` (`update`, `FlushRateTest`) |
-| Line and branch coverage of `rtl/`, cover points | 90 % of lines and of branches, every bin hit or excluded | 97.3 % of lines (719 of 739), 99.5 % of branches (1,038 of 1,043), 222 of 222 bins hit, 15 excluded | yes | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 % of lines and of branches, every bin hit or excluded | 97.2 % of lines (722 of 743), 99.5 % of branches (1,038 of 1,043), 278 of 278 bins hit, 15 excluded | yes | `make coverage` |
 | Proofs at the formal size | every proof PASS | 14 proofs and 13 cover runs PASS, the counter proof bounded at 20 cycles | yes | `make formal` |
-| One-line faults | each killed or proved equivalent, at most two waived | 62 rows: 54 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
+| One-line faults | each killed or proved equivalent, at most two waived | 66 rows: 58 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
 | Murphi protocol models | pass | all three pass | yes | `make model` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +35 ps by the synthesis estimate, 2,895,246 cells | yes | `make synth` |
-| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | −6 ps by the synthesis estimate, 818,881 cells (+3 ps and 818,512 cells on the release's RTL) | no | `make pnr` (synthesis step) |
-| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +126.1 ps, worst hold +10.1 ps; admission and the error log laid out again on the present RTL | yes | `make pnr` |
-| Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset | yes | `make pnr-equiv` |
-| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of the release | yes | `make gls` (`gls-reset`) |
-| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results as on the RTL, RTL of the release | yes | `make gls` (`gls-table1`) |
-| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 21.9 minutes, 8,881 s of CPU (test 3,846, coverage 1,333, mutants 3,047, formal 426, lint 211, elab 18) | yes | `.ci/run` |
-| The same held to two cores | under 90 minutes | 68.9 minutes, 7,912 s of CPU (test 4,268, coverage 1,102, mutants 1,958, formal 377, lint 192, elab 15) | yes | `taskset -c 0,1 .ci/run` |
+| Full-size builds of 65,536 megaflows: single-tagged L2 (VID and MACs exact, priority open), tunnel outer, mixed | one entry per L2 and tunnel megaflow, fit the eight live trees and the overflow table | 65,536 entries for 65,536 L2 and for 65,536 tunnel megaflows, 66,908 for the mixed set, all in the live trees, answers as the model's | yes | `make builder-full` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +83 ps by the synthesis estimate, 2,908,984 cells | yes | `make synth` |
+| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | +0.3 ps by the synthesis estimate, 823,472 cells, latest path in the statistics unit; the leaf stage's worst path +29 ps | yes | `make pnr` (synthesis step) |
+| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +27.2 ps (the lane's own logic), worst hold +9.8 ps; 14 units laid out again on the RTL with key profiles, and 4 whose netlists did not change kept | yes | `make pnr` |
+| Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, the 14 new layouts on the RTL with key profiles | yes | `make pnr-equiv` |
+| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of release 1.1 | yes | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of release 1.1 | yes | `make gls` (`gls-table1`) |
+| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | not run on this tree; 21.9 minutes and 8,881 s of CPU on the tree before key profiles (`4cdc13a`) | not measured | `.ci/run` |
+| The same held to two cores | under 90 minutes | 100.2 minutes, 11,087 s of CPU (test 6,433, coverage 1,634, mutants 2,079, formal 626, lint 294, elab 21), other jobs on the machine's other six cores; 68.9 minutes on the tree before key profiles | no | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
-- The reduced top's synthesis estimate misses the clock by 6 ps on the present RTL (818,881 cells, the
-  same in runs on three and five threads), on a path inside a tree's leaf stage that did not change,
-  where the release's RTL met it with 3 ps to spare. The layout of that tree meets the clock with 440 ps
-  to spare (`tools/README.rst`, Layout).
-- The gate-level runs of `make gls` were made on the release's RTL, before the admission change, and
-  were not repeated.
+- The reduced top's synthesis estimate meets the clock with only 0.3 ps to spare, because synthesis
+  gives spare time back for area up to the clock, and the lane's own layout meets setup by 27.2 ps
+  (`tools/README.rst`, Synthesis and Layout).
 - Unit layouts time a path between units in two parts against the SDC's port budgets, not end to end,
-  and the lane's own logic carries some 75,000 timing repair buffers (`tools/README.rst`, Layout).
+  and the lane's own logic carries some 62,000 timing repair buffers (`tools/README.rst`, Layout).
+- The routed top is proved after two equal inverters that the router's resizer cloned behind one reset
+  copy are merged, and with the synchronizer's flip-flops taken from the root of their clock tree
+  (`tools/README.rst`, Layout equivalence).
 - Lane 1, trees 1 to 3 and the second copies of the FIFOs, admission and statistics are not laid out,
   as each matches a laid-out copy but for constant lane and tree numbers (`tools/README.rst`, Layout).
 - Routed netlists are proved unit by unit, as a flat check ran 22 minutes without a verdict, and the top's
@@ -150,13 +159,23 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
   merger only and bound the counter proof in CI at 20 cycles (`doc/test_plan.rst`, Models and proofs).
 - `make coverage` leaves out `top_full` and `regs_full`, whose full-size Verilator model takes too long
   to compile, and `overflow_full`, which adds no point to `overflow` (`doc/test_plan.rst`, Code coverage).
-- Most of the 25 unhit lines and branches are function arms that Verilator never counts, and two are
+- Most of the 26 unhit lines and branches are function arms that Verilator never counts, and two are
   saturation arms of the scrubber's timers (`doc/test_plan.rst`, Code coverage).
+- `.ci/run` held to two cores took 100.2 minutes on this tree, over the 90-minute target, with layout,
+  equivalence, gate-level and test runs on the machine's other cores for most of it, and the eight-core
+  run was not repeated on it (`doc/test_plan.rst`, Run time).
 - In CI the reduced top-level suites run on Verilator only, and the full-size ones (`top_full`,
   `regs_full`) on the team's simulator only. `make release-top` runs the reduced ones on the team's
   simulator before a release (`doc/test_plan.rst`, Suites and Run time).
 - Mutant M38 is waived (`dv/mutants/waivers.tsv`). M64 and M65 were proved from a free power-up state,
-  and M65 also from reset (`tools/README.rst`, Mutant equivalence).
+  and M65 also from reset. M64 from reset found no difference and no verdict in 1,200 s
+  (`tools/README.rst`, Mutant equivalence).
+- The lane's equivalence proof took 1,749 s of its budget of 1,800 s, so a slower machine may end it
+  without a verdict (`tools/README.rst`, Layout equivalence).
+- The profile compare of an overflow entry and the select of dimension 13 have no mutant row of their
+  own, because the draw took the overflow line with another operator and no operator applies to the
+  select. Proofs and unit tests cover both (`doc/test_plan.rst`, Mutation testing).
+- `make builder-full` takes about five minutes, so it runs outside CI (`doc/test_plan.rst`).
 - The top-level suites start from a random register state and are two-state, so they do not check X
   propagation. The gate-level runs start from X (`doc/test_plan.rst`, Suites).
 - `ErrorResultsTest` plants double errors only, `ECC_CORRECTED`'s cycle is checked in a unit test only,
