@@ -2542,7 +2542,7 @@ machine. The longest top-level jobs are ``overflow_top`` and ``regs``, the next 
 The third run passed on the tree of commit ``f8ffb09``, which adds the key profiles, and was over the
 90-minute target. During most of it the machine's other six cores ran layouts, equivalence checks, the
 gate-level runs and a second run of ``make test``, ``make coverage`` and ``make mutants``. In it
-``make test`` spent 1,119 s of CPU on the reduced top's Verilator build and 6,433 s in all, against
-4,268 s in the first run, of which the new suites ``profile`` (99 s), ``profile_random`` (182 s) and the
+``make test`` spent 1,151 s of CPU on the reduced top's Verilator build and 6,433 s in all, against
+4,268 s in the first run, of which the new suites ``profile`` (105 s), ``profile_random`` (188 s) and the
 test ``FullSizeProfileTest`` (about 100 s) account for less than a fifth. The eight-core run was not
 repeated on this tree.
