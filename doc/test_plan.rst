@@ -2531,6 +2531,14 @@ for run time.
      - 100.2 minutes (6,001 s in make)
      - 294, 21, 626, 6,433, 1,634, 2,079
      - 11,087
+   * - ``.ci/run`` held to two cores, clean clone, empty ``HOME``, tree of release 1.1
+     - 71.7 minutes (4,299 s in make)
+     - 166, 19, 367, 4,633, 1,092, 2,005
+     - 8,282
+   * - ``.ci/run`` on eight cores, clean clone, empty ``HOME``, tree of release 1.1
+     - 25.5 minutes (1,525 s in make)
+     - 198, 17, 393, 3,788, 1,011, 2,550
+     - 7,960
 
 Both runs passed, on the tree of commit ``b848fa2`` (two cores) and ``4cdc13a`` (eight cores), which
 differ in documents only. In the two-core run, ``make test`` spent 790 s of CPU on the reduced top's
@@ -2546,3 +2554,14 @@ gate-level runs and a second run of ``make test``, ``make coverage`` and ``make 
 4,268 s in the first run, of which the new suites ``profile`` (105 s), ``profile_random`` (188 s) and the
 test ``FullSizeProfileTest`` (about 100 s) account for less than a fifth. The eight-core run was not
 repeated on this tree.
+
+The last two runs were made on the tree of commit ``b21aa7b``, the landed release 1.1, from a clean clone
+with an empty ``HOME``: the eight-core run first, then the two-core run. Both passed with the results of
+the third run (275 tests, 97.2 % of lines and 99.5 % of branches, 278 of 278 bins, 27 proof and cover runs,
+58 mutant rows killed and 8 proved or waived). No layout, equivalence or gate-level job ran beside them,
+but design work on the next feature kept other builds and simulations on the machine throughout, pinned
+to cores 2 to 7 during the two-core run, at a load of about 17 on those six cores. With the cores shared in
+the eight-core run, its CPU is close to the two-core run's. Against the third run, ``make test`` took
+4,633 s of CPU in place of 6,433 s and the reduced top's Verilator build 719 s in place of 1,151 s on the
+same tree, so the third run's excess came from the layouts and gate-level runs beside it. The two-core
+run leaves about 18 minutes, or some 2,000 s of CPU, for later suites.

@@ -134,8 +134,8 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, the 14 new layouts on the RTL with key profiles | yes | `make pnr-equiv` |
 | Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of release 1.1 | yes | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of release 1.1 | yes | `make gls` (`gls-table1`) |
-| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | not run on this tree; 21.9 minutes and 8,881 s of CPU on the tree before key profiles (`4cdc13a`) | not measured | `.ci/run` |
-| The same held to two cores | under 90 minutes | 100.2 minutes, 11,087 s of CPU (test 6,433, coverage 1,634, mutants 2,079, formal 626, lint 294, elab 21), other jobs on the machine's other six cores; 68.9 minutes on the tree before key profiles | no | `taskset -c 0,1 .ci/run` |
+| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 25.5 minutes (1,525 s in make), 7,960 s of CPU (test 3,788, mutants 2,550, coverage 1,011, formal 393, lint 198, elab 17), other jobs on the same cores | yes | `.ci/run` |
+| The same held to two cores | under 90 minutes | 71.7 minutes (4,299 s in make), 8,282 s of CPU (test 4,633, mutants 2,005, coverage 1,092, formal 367, lint 166, elab 19), other jobs on the machine's other six cores | yes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
@@ -161,9 +161,6 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
   to compile, and `overflow_full`, which adds no point to `overflow` (`doc/test_plan.rst`, Code coverage).
 - Most of the 26 unhit lines and branches are function arms that Verilator never counts, and two are
   saturation arms of the scrubber's timers (`doc/test_plan.rst`, Code coverage).
-- `.ci/run` held to two cores took 100.2 minutes on this tree, over the 90-minute target, with layout,
-  equivalence, gate-level and test runs on the machine's other cores for most of it, and the eight-core
-  run was not repeated on it (`doc/test_plan.rst`, Run time).
 - In CI the reduced top-level suites run on Verilator only, and the full-size ones (`top_full`,
   `regs_full`) on the team's simulator only. `make release-top` runs the reduced ones on the team's
   simulator before a release (`doc/test_plan.rst`, Suites and Run time).
