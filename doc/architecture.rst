@@ -477,9 +477,9 @@ fetch when the completion ring is full. The record of a command inside an open b
 and is not written. The next record that is not held ends the batch and releases the held entries, or
 marks them to be written as BATCH_ABORTED when it carries the abort flag. A fence or flush record waits
 at the head of the buffer until both lanes have released its token, and a flush also until its counts
-have arrived. The writer pulses ``barrier_done`` to the parser when it issues that completion, and the
-parser holds a later fence or flush in its token stage until then, which holds every command behind it
-too. A fence or flush that fails validation is not held.
+have arrived. The writer pulses ``barrier_done`` to the parser in the cycle after that completion
+leaves the buffer, and the parser holds a later fence or flush in its token stage until then, which
+holds every command behind it too. A fence or flush that fails validation is not held.
 
 Every token carries the index of its record in the completion buffer as its completion tag, which the
 parser counts as it hands the records over. The read-back unit answers a read with that tag, and the

@@ -326,15 +326,18 @@ A reset abandons everything in flight:
 * keys accepted without a result, and results not yet accepted at the outputs,
 * commands fetched but not completed, their tokens, and any batch being assembled,
 * AXI4 bursts in flight on the master, whatever their state,
+* register accesses whose address the AXI4-Lite slave has taken and not yet answered, which get no
+  response,
 * table contents, counters, the error log and every register, which return to their reset values.
 
 The ring indices restart at zero, so the host must reset its own ring state with the block. Because
 the phase restarts at 1, the host must also write phase 0 into every entry of the completion and
 export rings (or give the block freshly zeroed rings) after each reset and before it sets
 ``CTRL.enable``. Otherwise entries of the previous run show the phase of the first pass and are taken
-for new ones. Because a
-reset can cut an AXI4 burst in the middle, and a response to a burst issued before reset would be taken
-for a new one, the AXI4 master must be reset together with its interconnect.
+for new ones. Because a reset can cut an AXI4 burst in the middle, and a response to a burst issued
+before reset would be taken for a new one, the AXI4 master must be reset together with its
+interconnect. Because a register access cut by a reset is never answered, the AXI4-Lite master and its
+interconnect must be reset together with the block.
 
 Keys and results
 ----------------
@@ -973,8 +976,9 @@ doorbell.
 A failed fetch of either entry of a pair fails it. If only the OVF_MASK entry failed, the pair gets one
 completion with BUS_ERROR, command id 0 and opcode 0, and it is taken as chained like any failed entry,
 whatever the OVF_WR's chain flag. If the OVF_WR entry failed, its opcode is not known, so it completes
-alone with BUS_ERROR, and the OVF_MASK after it then completes with BATCH_ABORTED, command id 0 and
-opcode 0x04, because a failed entry is taken as chained (see `Validation and status`_).
+alone with BUS_ERROR, and the OVF_MASK after it, if fetched without error, then completes with
+BATCH_ABORTED, command id 0 and opcode 0x04, because a failed entry is taken as chained (see
+`Validation and status`_).
 
 A tree-map write sets the live mask of both lanes to dw4 [8:0]. A fence has no fields. A flow flush names
 one flow index.
@@ -1048,7 +1052,8 @@ that batch already holds the largest batch.
 If any command of a batch fails validation, the whole batch is dropped with no side effect. Its tokens
 are rolled back from both token FIFOs when the failing command is parsed. The failing command gets its
 own status and every other command of the batch gets BATCH_ABORTED, those after it without being
-checked. The batch ends at the first command whose chain flag is clear, even if that command failed.
+checked, except that an entry whose fetch failed completes with BUS_ERROR as `Validation and status`_
+states. The batch ends at the first command whose chain flag is clear, even if that command failed.
 The completions of a batch are held until its last command has been parsed or one of its commands has
 failed. Commands of the batch after the failing one complete as they are parsed.
 
@@ -1081,7 +1086,8 @@ response completes with BUS_ERROR and its own command id and opcode.
      - the fetch of the entry, or of either entry of an overflow write, returned an error response on
        either beat. The completion then carries command id 0 and opcode 0, and the entry or pair is taken
        as if its chain flag were set, even when only the second beat failed. The commands after it, up to
-       and including the next one with the chain flag clear, complete with BATCH_ABORTED
+       and including the next one with the chain flag clear, complete as the rest of a failed batch (see
+       `Batches`_)
    * - 0x01
      - BAD_OPCODE
      - undefined opcode, an OVF_MASK that is not the second half of an overflow write, or an overflow
@@ -1198,13 +1204,15 @@ when parsed.
      - as a fence, and both lanes' counters of the flow have been read and cleared, and any export record
        of the flow already issued has received its response
 
-Completions wait in a buffer of 128 entries until every completion ahead of them has been written. The
-fetch promises each command an entry in the buffer and in the completion ring before it reads the
-command, and stops when every free entry of either is promised to a command already fetched. The buffer
-must hold more entries than the largest batch, and the configuration check enforces this. A failing
-batch keeps the completions of all its commands until the command that fails it has been parsed, and the
-longest failing batch is a largest batch and one command more. With a buffer only as large as the
-largest batch, that last command is never fetched and the command path hangs.
+Completions wait in a buffer of 128 entries until every completion ahead of them has left it. A
+completion frees its entry when the write path takes it, and at most two completions taken that way wait
+for their address handshake on the AXI4 master. The fetch promises each command an entry in the buffer
+and in the completion ring before it reads the command, and stops when every free entry of either is
+promised to a command already fetched. The buffer must hold more entries than the largest batch, and the
+configuration check enforces this. A failing batch keeps the completions of all its commands until the
+command that fails it has been parsed, and the longest failing batch is a largest batch and one command
+more. With a buffer only as large as the largest batch, that last command is never fetched and the
+command path hangs.
 
 The completion ring is full when (``CPL_TAIL`` + 1) mod size equals ``CPL_HEAD``. The block then holds
 its completions in the buffer. ``CPL_TAIL`` advances when a completion write receives its response.
@@ -1218,7 +1226,8 @@ Flow statistics and export
 Every hit result counts one packet and the key's frame length in bytes for its flow, in the lane that
 returned it. Misses and errors count nothing. Each lane holds its counters in two single-port banks, even
 and odd, which take alternate slots. Each flow also keeps the time of its last hit, taken from a
-32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset.
+32-bit timestamp that counts once every ``TS_PRESCALE`` + 1 cycles from reset. A hit stores the
+timestamp of cycle t + LAT − 1 for a key accepted in cycle t.
 
 The timestamp and a prescale count are both zero in the first cycle after the internal reset is
 released. In every cycle in which the prescale count is at least ``TS_PRESCALE``, the timestamp
@@ -1773,10 +1782,11 @@ Interrupts
 
 An interrupt status bit is set by its event and cleared by a write of one to it with the strobe of byte
 0 set. Bits 0, 1 and 3 to 6 take their event in the cycle after the handshake of its write response, and
-bit 2 in the first cycle in which the error-log registers reflect the event. An event taken in the cycle
-in which the clearing write is accepted, or later, leaves the bit set. ``irq`` is high
-while any bit is set in both IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no
-register of its own, so it follows a write to either in the cycle after the write is accepted.
+bit 2 in the first cycle in which the error-log registers reflect the event. A bit that takes its event
+in cycle t reads as set, and drives ``irq``, from cycle t + 1. An event taken in the cycle in which the
+clearing write is accepted, or later, leaves the bit set. ``irq`` is high while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE. It is decoded from the two registers with no register of its own, so it
+follows a write to either in the cycle after the write is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -1916,11 +1926,13 @@ Fence and flush against results
 
 Two fences or flushes
    At most one fence or flush is open at a time, from the cycle its token is written to the token FIFOs
-   until its completion write is issued on the AXI4 master. That happens once it is done, every
-   completion ahead of it has been issued and the completion ring has room. The command processor
-   holds a later FENCE or FLUSH, and every command behind it, until then, so no token of them enters
-   either lane before the open one completes. Whether a FENCE or FLUSH that fails validation is held in
-   the same way is free, because its completion waits for the open one in any case.
+   until its completion leaves the completion buffer for the write path. That happens once it is done,
+   every completion ahead of it has left the buffer and the completion ring has room. The command
+   processor holds a later FENCE or FLUSH, and every command behind it, until then, so no token of them
+   enters either lane before the open one completes. The completion's ``awvalid`` can follow some cycles
+   later, so the token of the later FENCE or FLUSH can enter the lanes before it. Whether a FENCE or
+   FLUSH that fails validation is held in the same way is free, because its completion waits for the
+   open one in any case.
 
 Read-back
    A read returns the named lane's row as it stands at the read token's position in that lane, after

@@ -29,11 +29,10 @@ completion the host had read before the key was accepted.
 Completions must come in ring order with the command id, opcode and status that the model gives. The
 testbench records the token position of every fence and the cycle in which its completion is written. No
 result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at most
-one fence is open, no key behind the next fence may be admitted in either lane before the open fence's
-completion write is issued or before every result ahead of the open fence has been accepted. Monitors on
-every port check the handshakes and the bursts, and every valid and ready output of the top must be low
-in every cycle held in reset. Each test ends with a probe key in each lane, whose stamp must equal the
-number of committed tokens.
+one fence is open, no key behind the next fence may be admitted in either lane before every result ahead
+of the open fence has been accepted. Monitors on every port check the handshakes and the bursts, and
+every valid and ready output of the top must be low in every cycle held in reset. Each test ends with a
+probe key in each lane, whose stamp must equal the number of committed tokens.
 
 The testbench writes zero to ``SCRUB_PERIOD`` while the tables initialize after the first reset, because
 the walk from reset would take slots that the tests of exact slot timing count. ``RegisterResetTest``,
@@ -669,8 +668,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - ``FencePairTest``
      - completions in ring order, each FENCE or FLUSH completing only after every result ahead of it in
        both lanes, the first only after the lane 0 stall, no key of either lane at a stamp past the
-       second FENCE or FLUSH accepted before the completion write of the first is issued, and lane 1
-       admitting keys behind every write between them meanwhile
+       second FENCE or FLUSH accepted before every result ahead of the first has been accepted, and lane
+       1 admitting keys behind every write between them meanwhile
      - a flow rewrite, a FENCE, two rewrites, a second FENCE and two rewrites, then the same with a
        delete and a FLUSH of the deleted flow in place of the second FENCE, keys of every rule in every
        cycle of both lanes, lane 0 stalled for 450 cycles and lane 1 for 200 from before the commands
@@ -690,8 +689,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
    * - ``update``
      - ``FlushRateTest``
      - cycles from one applied delete to the next, in each lane, at most 10 % above LAT + 20, no key
-       behind a FLUSH admitted before the completion write of the FLUSH ahead of it is issued, flush
-       counts
+       behind a FLUSH admitted before every result ahead of the FLUSH ahead of it has been accepted,
+       flush counts
      - 32 pairs of a delete and a FLUSH of the deleted flow on exact-port rules in trees 0 and 1, keys of
        every rule in every cycle of both lanes, outputs ready, sweep stopped, the first four pairs
        left out of the rate
@@ -2488,7 +2487,7 @@ overflow entry marked bad plants it through the unit testbench.
 A table read can be told apart by lane only where the two lanes' copies differ (``ReadLaneTest``).
 Counter reads are checked as the sum of both banks, because the split between the banks follows cycle
 parity. Their last-hit times are checked against a window of the lane latency after the last hit
-(``CounterReadTimeTest``), because the specification gives no exact cycle.
+(``CounterReadTimeTest``) rather than against the exact cycle that the specification gives.
 
 Counter wrap, the saturation of the flow counters, ``ELOG_COUNT`` and the dropped count of the error
 log are reached by planting values near their limits through the memory models and the counter
