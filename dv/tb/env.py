@@ -101,7 +101,7 @@ class EryEnv(uvm_env):
 
     def on_written(self, command):
         if command.fence:
-            self.fences.fence_written(command.position, command.issued, command.written)
+            self.fences.fence_written(command.position, command.written)
             self.analysis.write(("fence", outputs_state(self.monitors, command.submitted, command.written)))
 
     def on_complete(self, command):

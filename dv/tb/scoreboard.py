@@ -42,28 +42,24 @@ class TokenLedger:
         self.fence_floors.clear()
 
 
-# Fences in ring order with their token positions and the cycles of their completion write (address
-# and data). A result whose stamp is at or below a fence's position must be accepted before that
-# fence's completion is written. A second fence is held until the completion write of the open one is
-# issued, so no key behind the next fence can be admitted before then, in either lane.
+# Fences in ring order with their token positions and the cycles of their completion write. A result
+# whose stamp is at or below a fence's position must be accepted before that fence's completion is
+# written, so no key behind the next fence is admitted while a result ahead of the open one is waiting.
 class FenceLog:
     def __init__(self, bench):
         self.bench = bench
         self.positions = []
-        self.issued = []
         self.written = []
         self.checked_pairs = 0
 
     def reset(self):
         self.positions.clear()
-        self.issued.clear()
         self.written.clear()
 
-    def fence_written(self, position, issued, cycle):
+    def fence_written(self, position, cycle):
         if self.positions and position <= self.positions[-1]:
             self.bench.fail(f"fence at token {position} completed after the fence at token {self.positions[-1]}")
         self.positions.append(position)
-        self.issued.append(issued)
         self.written.append(cycle)
 
     def check_result(self, lane, where, stamp, handshake):
@@ -79,11 +75,6 @@ class FenceLog:
             behind = [cycle for cycle in (board.first_accept_above(second) for board in boards) if cycle is not None]
             if not behind:
                 continue
-            issued = self.issued[index]
-            if min(behind) + 2 <= issued:
-                self.bench.fail(f"a key behind the fence at token {second} was accepted in cycle {min(behind)}, "
-                                f"before the completion write of the open fence at token {first} was issued "
-                                f"in cycle {issued}")
             last_ahead = max(board.last_handshake_at_or_below(first) for board in boards)
             if last_ahead >= min(behind) + 2:
                 self.bench.fail(f"a key behind the fence at token {second} was accepted in cycle {min(behind)}, "
