@@ -38,7 +38,6 @@ module ery_axi_wr_arb #(
   logic               locked_q;
   logic [INDEX_W-1:0] owner_q;
   logic               aw_done_q;
-  logic               w_done_q;
   logic [INDEX_W-1:0] last_owner_q;
 
   logic               pick_valid;
@@ -46,12 +45,10 @@ module ery_axi_wr_arb #(
   logic               active;
   logic [INDEX_W-1:0] owner;
   logic               aw_done;
-  logic               w_done;
   logic               aw_free;
   logic               w_free;
   logic               take_aw;
   logic               take_w;
-  logic               w_last;
   logic               burst_end;
   logic               owner_awvalid;
   logic               owner_wvalid;
@@ -96,7 +93,6 @@ module ery_axi_wr_arb #(
   assign active  = locked_q || pick_valid;
   assign owner   = locked_q ? owner_q : pick;
   assign aw_done = locked_q && aw_done_q;
-  assign w_done  = locked_q && w_done_q;
 
   assign aw_free = !awvalid_q || m_awready;
   assign w_free  = !wvalid_q || m_wready;
@@ -116,28 +112,26 @@ module ery_axi_wr_arb #(
     end
   end
 
-  assign take_aw = active && !aw_done && owner_awvalid && aw_free;
-  assign take_w = active && !w_done && owner_wvalid && w_free;
-  assign w_last = take_w && owner_w.last;
-  assign burst_end = (aw_done || take_aw) && (w_done || w_last);
+  // a burst starts with its address and first beat together and only into two free registers, so
+  // the last beat of the burst before has left or leaves in this cycle
+  assign take_aw = active && !aw_done && owner_awvalid && owner_wvalid && aw_free && w_free;
+  assign take_w = take_aw || (aw_done && owner_wvalid && w_free);
+  assign burst_end = take_w && owner_w.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked_q     <= 1'b0;
       owner_q      <= '0;
       aw_done_q    <= 1'b0;
-      w_done_q     <= 1'b0;
       last_owner_q <= INDEX_W'(CLIENTS - 1);
     end else if (burst_end) begin
       locked_q     <= 1'b0;
       aw_done_q    <= 1'b0;
-      w_done_q     <= 1'b0;
       last_owner_q <= owner;
     end else if (active) begin
       locked_q  <= 1'b1;
       owner_q   <= owner;
       aw_done_q <= aw_done || take_aw;
-      w_done_q  <= w_done || w_last;
     end
   end
 
@@ -229,6 +223,45 @@ module ery_axi_wr_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) m_bvalid && m_bready |-> $onehot(
       client_bvalid
   ));
+
+  // port bookkeeping: first beats shown less addresses shown, and addresses shown less last beats
+  // taken
+  logic aw_wait_q;
+  logic w_wait_q;
+  logic w_mid_q;
+  int   lead_q;
+  int   owed_q;
+  logic aw_new;
+  logic w_first_new;
+  logic w_end;
+
+  assign aw_new = m_awvalid && !aw_wait_q;
+  assign w_first_new = m_wvalid && !w_wait_q && !w_mid_q;
+  assign w_end = m_wvalid && m_wready && m_w.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_wait_q <= 1'b0;
+      w_wait_q  <= 1'b0;
+      w_mid_q   <= 1'b0;
+      lead_q    <= 0;
+      owed_q    <= 0;
+    end else begin
+      aw_wait_q <= m_awvalid && !m_awready;
+      w_wait_q  <= m_wvalid && !m_wready;
+      if (m_wvalid && m_wready) begin
+        w_mid_q <= !m_w.last;
+      end
+      lead_q <= lead_q + int'(w_first_new) - int'(aw_new);
+      owed_q <= owed_q + int'(aw_new) - int'(w_end);
+    end
+  end
+
+  first_beat_not_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> w_first_new || lead_q > 0);
+
+  address_after_earlier_data :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> owed_q <= 0);
 `endif
 
 endmodule
