@@ -20,6 +20,7 @@ module ery_axi_wr_arb_props #(
   };
   localparam int unsigned LEAD_MAX = 3;
   localparam int unsigned OUT_W = 3;
+  localparam int unsigned PORT_COUNT_W = 3;
 
   // each address and data beat carries its client's index, which the bus does not see
   typedef struct packed {
@@ -211,12 +212,38 @@ module ery_axi_wr_arb_props #(
     end
   end
 
-  // reachability, for the cover run: data of two clients' bursts one behind the other, while an
-  // address runs ahead
+  // port rules: first beats shown less addresses shown, and addresses shown less last beats taken
+  logic                           m_aw_wait_q;
+  logic                           m_w_wait_q;
+  logic signed [PORT_COUNT_W-1:0] port_lead_q;
+  logic signed [PORT_COUNT_W-1:0] port_owed_q;
+  logic                           aw_new;
+  logic                           w_first_new;
+
+  assign aw_new = m_awvalid && !m_aw_wait_q;
+  assign w_first_new = m_wvalid && !m_w_wait_q && !w_mid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_aw_wait_q <= 1'b0;
+      m_w_wait_q  <= 1'b0;
+      port_lead_q <= '0;
+      port_owed_q <= '0;
+    end else begin
+      m_aw_wait_q <= m_awvalid && !m_awready;
+      m_w_wait_q  <= m_wvalid && !m_wready;
+      port_lead_q <= port_lead_q + PORT_COUNT_W'(w_first_new) - PORT_COUNT_W'(aw_new);
+      port_owed_q <= port_owed_q + PORT_COUNT_W'(aw_new) - PORT_COUNT_W'(w_end);
+    end
+  end
+
+  // reachability, for the cover run: an address taken after all of its burst's data, while a burst
+  // of another client awaits its response
   always_comb begin
     if (rst_n) begin
-      bursts_of_two_clients :
-      cover (follow_valid && lead_count_q == 3'd2 && w_mid_q == 1'b0 && outstanding_q[2] != '0);
+      address_after_its_data :
+      cover (follow_valid && lead_count_q == 3'd1 && lead_w_q && outstanding_q[2] != '0
+          && m_aw.client != 2'd2);
     end
   end
 
@@ -225,8 +252,8 @@ module ery_axi_wr_arb_props #(
       // the data bursts leave in the order of their addresses
       data_in_address_order : assert (!follow_valid || follow_client == follow);
 
-      // the two channels are never more than two bursts apart
-      channels_close : assert (lead_count_q < 3'd3);
+      // the two channels are never more than one burst apart
+      channels_close : assert (lead_count_q < 3'd2);
 
       // every beat of a burst comes from the client of its first beat
       burst_from_one_client :
@@ -236,6 +263,16 @@ module ery_axi_wr_arb_props #(
       response_to_its_client : assert (!(m_bvalid && m_bready) || client_bvalid == b_id_match);
 
       response_always_taken : assert (!m_bvalid || m_bready || !started_q);
+
+      // the first beat of a burst is shown no later than its address
+      first_beat_not_after_address : assert (!aw_new || w_first_new || port_lead_q > 0);
+
+      // a new address only after the last beat of every burst before it was taken
+      address_after_earlier_data : assert (!aw_new || port_owed_q <= 0);
+
+      // neither channel runs a burst ahead of the other
+      one_burst_at_a_time :
+      assert (port_lead_q >= 0 && port_lead_q <= 1 && port_owed_q >= -1 && port_owed_q <= 1);
     end
   end
 

@@ -52,6 +52,46 @@ module ery_axi_wr_arb_sva #(
   data_in_address_order :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid_q |-> pair_aw_q == pair_w_q);
 
+  // first beats shown less addresses shown, and addresses shown less last beats taken
+  logic aw_wait_q;
+  logic w_wait_q;
+  logic w_mid_q;
+  int   port_lead_q;
+  int   port_owed_q;
+  logic aw_new;
+  logic w_first_new;
+
+  assign aw_new = m_awvalid && !aw_wait_q;
+  assign w_first_new = m_wvalid && !w_wait_q && !w_mid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_wait_q   <= 1'b0;
+      w_wait_q    <= 1'b0;
+      w_mid_q     <= 1'b0;
+      port_lead_q <= 0;
+      port_owed_q <= 0;
+    end else begin
+      aw_wait_q   <= m_awvalid && !m_awready;
+      w_wait_q    <= m_wvalid && !m_wready;
+      port_lead_q <= port_lead_q + int'(w_first_new) - int'(aw_new);
+      port_owed_q <= port_owed_q + int'(aw_new) - int'(m_wvalid && m_wready && m_wlast);
+      if (m_wvalid && m_wready) begin
+        w_mid_q <= !m_wlast;
+      end
+    end
+  end
+
+  first_beat_not_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> w_first_new || port_lead_q > 0);
+
+  address_after_earlier_data :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> port_owed_q <= 0);
+
+  one_burst_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_lead_q inside {[0 : 1]} && port_owed_q inside {[-1 : 1]});
+
 endmodule
 
 bind ery_axi_wr_arb ery_axi_wr_arb_sva #(

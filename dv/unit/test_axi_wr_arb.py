@@ -17,12 +17,14 @@ def beat_word(client, burst, beat):
 class Client:
     """One write client with its own queue of bursts, whose address and data go out independently."""
 
-    def __init__(self, index, rng, bursts, max_len):
+    def __init__(self, index, rng, bursts, max_len, length_of=None):
         self.index = index
         self.rng = rng
-        self.bursts = deque(
-            (burst, 0x1000 * (index + 1) + 64 * burst, rng.randint(0, max_len)) for burst in range(bursts)
-        )
+        if length_of is None:
+            lengths = [rng.randint(0, max_len) for _ in range(bursts)]
+        else:
+            lengths = [length_of(index, burst) for burst in range(bursts)]
+        self.bursts = deque((burst, 0x1000 * (index + 1) + 64 * burst, lengths[burst]) for burst in range(bursts))
         self.aw_queue = deque(self.bursts)
         self.w_queue = deque((burst, beat, beat == length) for burst, _, length in self.bursts
                              for beat in range(length + 1))
@@ -39,11 +41,41 @@ class Client:
             self.w_shown = True
 
 
+class PortRules:
+    """The write channel's rules at the port: the first beat of a burst appears no later than its address,
+    and a new address appears only after every beat of the bursts before it has been taken."""
+
+    def __init__(self):
+        self.aw_wait = False
+        self.w_wait = False
+        self.w_mid = False
+        # first beats shown less addresses shown, and addresses shown less last beats taken
+        self.lead = 0
+        self.owed = 0
+        self.addresses = 0
+
+    def check(self, cycle, awvalid, awready, wvalid, wready, wlast):
+        aw_new = awvalid and not self.aw_wait
+        w_first_new = wvalid and not self.w_wait and not self.w_mid
+        if aw_new:
+            self.addresses += 1
+            if self.owed > 0:
+                raise CheckError(f"cycle {cycle}: a new address while a burst's data has not all left")
+            if self.lead + int(w_first_new) < 1:
+                raise CheckError(f"cycle {cycle}: an address before the first beat of its burst")
+        self.lead += int(w_first_new) - int(aw_new)
+        self.owed += int(aw_new) - int(wvalid and wready and wlast)
+        self.aw_wait = awvalid and not awready
+        self.w_wait = wvalid and not wready
+        if wvalid and wready:
+            self.w_mid = not wlast
+
+
 class ArbiterBench:
-    def __init__(self, dut, seed, bursts=60, max_len=3):
+    def __init__(self, dut, seed, bursts=60, max_len=3, length_of=None):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.clients = [Client(index, self.rng, bursts, max_len) for index in range(CLIENTS)]
+        self.clients = [Client(index, self.rng, bursts, max_len, length_of) for index in range(CLIENTS)]
         self.aw_order = deque()
         self.w_seen = []
         self.current = None
@@ -54,6 +86,13 @@ class ArbiterBench:
         # a slave that raises AWREADY only once the burst's data has been offered, as AXI4 allows
         self.address_after_data = False
         self.last_beats = 0
+        self.awready_rate = 0.6
+        # a slave that holds WREADY low for this many cycles whenever data appears after a cycle without data
+        self.wready_stall = 0
+        self.stall_left = 0
+        self.wvalid_before = False
+        self.stalls = 0
+        self.rules = PortRules()
 
     async def start(self):
         dut = self.dut
@@ -87,11 +126,20 @@ class ArbiterBench:
         dut.client_wvalid.value = wvalid
         dut.client_wdata.value = wdata
         dut.client_wlast.value = wlast
-        awready = self.rng.random() < 0.6
+        awready = self.rng.random() < self.awready_rate
         if self.address_after_data:
             awready = awready and (read(dut.wvalid) or self.last_beats > len(self.aw_order))
         dut.awready.value = int(awready)
-        dut.wready.value = int(self.rng.random() < 0.6)
+        if self.wready_stall:
+            wvalid = read(dut.wvalid)
+            if wvalid and not self.wvalid_before:
+                self.stall_left = self.wready_stall
+                self.stalls += 1
+            self.wvalid_before = wvalid
+            dut.wready.value = int(self.stall_left == 0)
+            self.stall_left = max(self.stall_left - 1, 0)
+        else:
+            dut.wready.value = int(self.rng.random() < 0.6)
         if self.b_pending and self.rng.random() < 0.5:
             dut.bvalid.value = 1
             dut.bid.value = self.b_pending[0]
@@ -100,6 +148,9 @@ class ArbiterBench:
 
     def sample(self):
         dut = self.dut
+        wvalid = read(dut.wvalid)
+        self.rules.check(self.cycle, read(dut.awvalid), read(dut.awready), wvalid, read(dut.wready),
+                         wvalid and read(dut.wlast))
         awready = read(dut.client_awready)
         wready = read(dut.client_wready)
         for client in self.clients:
@@ -201,3 +252,34 @@ async def data_never_waits_for_the_address(dut):
     await bench.start()
     await bench.run()
     bench.check_order()
+
+
+async def run_stalled_slave(dut, seed, eagerness, length_of=None, min_stalls=1):
+    bench = ArbiterBench(dut, seed, bursts=40, max_len=1, length_of=length_of)
+    for client in bench.clients:
+        client.eagerness = eagerness
+    bench.awready_rate = 1.0
+    bench.wready_stall = 5
+    await bench.start()
+    await bench.run()
+    bench.check_order()
+    if bench.rules.addresses != bench.total:
+        raise CheckError(f"{bench.rules.addresses} addresses seen for {bench.total} bursts")
+    if bench.stalls < min_stalls:
+        raise CheckError(f"the slave held WREADY low {bench.stalls} times, fewer than {min_stalls}")
+
+
+@cocotb.test()
+async def next_address_waits_for_the_data(dut):
+    """Single- and two-beat bursts of every client back to back, AWREADY high, and WREADY low for five
+    cycles whenever data appears after a cycle without it: every address appears with or after the first
+    beat of its burst, and only after the last beat of the burst before it has been taken."""
+    # the first burst has one beat, so the next one is waiting while its data is held
+    await run_stalled_slave(dut, 24, 1.0, lambda client, burst: (client + burst) % 2)
+
+
+@cocotb.test()
+async def next_address_waits_for_the_data_with_gaps(dut):
+    """As above, with clients that offer their bursts in half the cycles, so that the slave stalls many
+    times."""
+    await run_stalled_slave(dut, 25, 0.5, min_stalls=10)
