@@ -120,7 +120,10 @@ module ery_export #(
   logic [BANKS-1:0] requested_next;
   logic advance;
   logic pass_start;
+  logic stop_q;
+  logic pass_stop;
   logic pass_last;
+  logic pass_end;
   logic allocate;
   logic [ENTRY_W-1:0] allocate_entry;
   logic buffer_empty;
@@ -205,7 +208,11 @@ module ery_export #(
 
   assign requested_next = entry_requested_q[current_entry] | accepted;
   assign advance = current_q && (skip || (&requested_next));
-  assign pass_last = (flow_q == LAST_FLOW) || (sweep_period == '0);
+  // a zero in sweep_period ends the pass even when a nonzero write follows before the flow
+  // being read is done, so the zero is held until the pass ends
+  assign pass_stop = stop_q || (sweep_period == '0);
+  assign pass_last = (flow_q == LAST_FLOW) || pass_stop;
+  assign pass_end = pass_q && (advance ? pass_last : (!current_q && pass_stop));
   assign pass_start = !pass_q && enable && init_done && (sweep_period != '0) && (timer_q == '0)
       && buffer_empty;
 
@@ -221,7 +228,7 @@ module ery_export #(
       allocate = !pass_last && !entry_valid_q[next_entry];
       allocate_entry = next_entry;
     end else if (pass_q && !current_q) begin
-      allocate = !entry_valid_q[current_entry];
+      allocate = !pass_stop && !entry_valid_q[current_entry];
     end
   end
 
@@ -231,7 +238,9 @@ module ery_export #(
       flow_q    <= '0;
       current_q <= 1'b0;
       timer_q   <= '0;
+      stop_q    <= 1'b0;
     end else begin
+      stop_q <= pass_q && pass_stop && !pass_end;
       if (pass_start) begin
         pass_q    <= 1'b1;
         flow_q    <= '0;
@@ -245,6 +254,9 @@ module ery_export #(
           flow_q <= pass_last ? '0 : flow_next;
           pass_q <= !pass_last;
           current_q <= allocate;
+        end else if (pass_end) begin
+          flow_q <= '0;
+          pass_q <= 1'b0;
         end else if (allocate) begin
           current_q <= 1'b1;
         end
@@ -604,6 +616,15 @@ module ery_export #(
         sweep_req[lane]
     ));
   end
+
+  sweep_stop_ends_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_q && pass_stop |=> !pass_q || (stop_q && current_q && $stable(
+      flow_q
+  )));
+
+  sweep_stop_starts_no_flow :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_q && pass_stop |-> !allocate);
 
   flush_wait_covers_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q <= inflight);

@@ -72,6 +72,7 @@ class ExportBench:
         self.head = 0
         self.consume = True
         self.records = 0
+        self.record_flows = []
         self.next_index = 0
         self.phase_bit = 1
         self.aw = deque()
@@ -84,6 +85,8 @@ class ExportBench:
         self.gap_bank = 0
         self.gap = [None, None]
         self.gap_slots = [set(), set()]
+        self.gap_delay = (2, 12)
+        self.period_writes = {}
         self.errors = 0
         # write responses draw from their own generator, so that the other traffic does not depend on the error rate
         self.error_random = random.Random(seed + SEED_OFFSET + 500)
@@ -210,6 +213,7 @@ class ExportBench:
         if self.next_index == 0:
             self.phase_bit ^= 1
         self.records += 1
+        self.record_flows.append(flow)
         self.b_pending.append((self.cycle + self.random.randint(1, 40), flow))
 
     def flush_complete(self, value):
@@ -235,6 +239,8 @@ class ExportBench:
     def drive(self):
         dut = self.dut
         phase = self.cycle & 1
+        if self.cycle in self.period_writes:
+            dut.sweep_period.value = self.period_writes.pop(self.cycle)
 
         # sweep reads accepted in the last cycle clear their bank and answer later
         for lane, bank, flow in self.accepts:
@@ -248,7 +254,7 @@ class ExportBench:
         for lane in range(2):
             if (self.gap_req >> lane) & 1 and self.gap[lane] is None:
                 bank = (self.gap_bank >> lane) & 1
-                delay = self.random.randint(2, 12)
+                delay = self.random.randint(*self.gap_delay)
                 arrival = self.cycle + delay + STATS_DELAY[self.size]
                 if (arrival & 1) != bank:
                     delay += 1
@@ -634,3 +640,106 @@ async def record_sums_saturate(dut):
         if tb.exported[flow] != counts or (flow in tb.flagged_flows) != error:
             raise CheckError(f"flow {flow}: exported {tb.exported[flow]} with error {flow in tb.flagged_flows}, "
                              f"expected {counts} with error {error}")
+
+
+def plant_rows(tb, flows):
+    """One packet of every flow in each of the four banks, so that every flow swept gives a record."""
+    for flow in flows:
+        for lane in range(2):
+            for bank in range(2):
+                tb.banks[lane][bank].rows[flow] = [1, 64, 300, False]
+        tb.hits[flow][0] += 4
+        tb.hits[flow][1] += 4 * 64
+
+
+async def sweep_period_blip(tb):
+    """SWEEP_PERIOD written 0 and then 1 again four cycles later, as seen at the block's input."""
+    tb.period_writes = {tb.cycle + 1: 0, tb.cycle + 5: 1}
+    await tb.run(5)
+
+
+async def reads_after_stop(tb, limit):
+    """The sweep reads accepted from now until the first read of flow 0, or until the limit."""
+    reads = []
+    for _ in range(limit):
+        await tb.step()
+        for _, _, flow in tb.accepts:
+            reads.append(flow)
+            if flow == 0:
+                return reads
+    return reads
+
+
+def pending_reads(tb, flow):
+    valid = read(tb.dut.sweep_req_valid)
+    return [lane for lane in range(2) if (valid >> lane) & 1 and tb.field("sweep_req_flow", lane, 16) == flow]
+
+
+@cocotb.test()
+async def sweep_stop_ends_pass_at_flow_read(dut):
+    """Saturated hits and slow gaps: SWEEP_PERIOD goes 1, 0, 1 within four cycles while a flow's reads are
+    pending. The pass ends after that flow, whose record is still written, and the next pass starts again
+    at flow 0."""
+    tb = await bench(dut, 21)
+    tb.hit_rate = 1.0
+    tb.gap_delay = (60, 80)
+    dut.sweep_period.value = 1
+    stop_flow = 6
+    plant_rows(tb, range(3 * stop_flow))
+    for _ in range(40 * 160 * stop_flow):
+        await tb.step()
+        if (0, 0, stop_flow) in tb.accepts:
+            break
+    else:
+        raise CheckError(f"the sweep never read flow {stop_flow}")
+    await sweep_period_blip(tb)
+    if not pending_reads(tb, stop_flow):
+        raise CheckError(f"the reads of flow {stop_flow} ended within the four cycles of zero")
+    reads = await reads_after_stop(tb, 4000)
+    later = sorted({flow for flow in reads if flow != stop_flow and flow != 0})
+    if later:
+        raise CheckError(f"flows {later} read after SWEEP_PERIOD was written 0 during flow {stop_flow}")
+    if not reads or reads[-1] != 0:
+        raise CheckError(f"no read of flow 0 within 4000 cycles of the stop, reads {reads}")
+    await tb.run(1000)
+    stop_at = tb.record_flows.index(stop_flow) if stop_flow in tb.record_flows else None
+    if stop_at is None:
+        raise CheckError(f"no record of flow {stop_flow}, the flow being read when the pass was stopped")
+    following = tb.record_flows[stop_at + 1:stop_at + 2]
+    if following != [0]:
+        raise CheckError(f"records after flow {stop_flow}: {tb.record_flows[stop_at + 1:stop_at + 6]}, "
+                         "expected the next pass from flow 0")
+    await tb.drain()
+    tb.check_totals()
+
+
+@cocotb.test()
+async def sweep_stop_while_ring_full(dut):
+    """The ring is full and the sweep waits with no flow being read when SWEEP_PERIOD goes 1, 0, 1. The
+    records held are written once the host consumes, and the next read is flow 0 of a new pass."""
+    tb = await bench(dut, 22)
+    tb.hit_rate = 0.0
+    tb.consume = False
+    dut.sweep_period.value = 1
+    ring = (1 << SIZE_LOG2) - 1
+    plant_rows(tb, range(ring + 40))
+    quiet = 0
+    for _ in range(20 * ring):
+        await tb.step()
+        quiet = 0 if tb.accepts else quiet + 1
+        if tb.records == ring and quiet == 50:
+            break
+    else:
+        raise CheckError(f"the sweep did not fill the ring and wait, {tb.records} records")
+    held = max(flow for flow in tb.hits if tb.banks[0][1].rows.get(flow) is None)
+    await sweep_period_blip(tb)
+    tb.consume = True
+    reads = await reads_after_stop(tb, 4000)
+    if reads != [0]:
+        raise CheckError(f"reads {reads[:8]} after the stop with the ring full, expected flow 0 first")
+    await tb.run(200)
+    if tb.record_flows[ring:] != list(range(ring, held + 1)):
+        raise CheckError(f"records after the ring drained: {tb.record_flows[ring:]}, expected flows {ring} "
+                         f"to {held}")
+    await tb.drain()
+    tb.check_totals()
