@@ -80,6 +80,9 @@ class HostMemory(Agent):
         # with this set AWREADY rises only once write data waits, as some interconnects do
         self.aw_after_w = False
         self.aw_stalls = 0
+        # with this set WREADY stays low for this many cycles whenever write data follows a cycle without it
+        self.w_hold = 0
+        self.w_holds = 0
         self.read_checks = []
         self.write_hooks = []
         self.ar_cycles = []
@@ -125,6 +128,12 @@ class HostMemory(Agent):
         self.r_shown = None
         self.b_shown = None
         self.held = {}
+        self.aw_accepted = 0
+        self.w_bursts = 0
+        self.w_offered = -1
+        self.w_beat_count = 0
+        self.w_seen = 0
+        self.w_hold_left = 0
         self.ar_count = 0
         self.read_beats = 0
         self.write_count = 0
@@ -151,6 +160,13 @@ class HostMemory(Agent):
         if self.aw_after_w and not self._data_waiting():
             self.drive_aw = 0
         self.drive_w = self._pick(self.w_ready_p)
+        if self.w_hold:
+            if not self.w_seen and self.w["valid"].get():
+                self.w_hold_left = self.w_hold
+                self.w_holds += 1
+            if self.w_hold_left:
+                self.w_hold_left -= 1
+                self.drive_w = 0
         self.ar["ready"].set(self.drive_ar)
         self.aw["ready"].set(self.drive_aw)
         self.w["ready"].set(self.drive_w)
@@ -222,25 +238,36 @@ class HostMemory(Agent):
                 self.reads.popleft()
 
         # write address
+        wvalid = self.w["valid"].get()
+        if wvalid and self.w_offered < 0:
+            self.w_offered = self.cycle
+        self.w_seen = wvalid
         awvalid = self.aw["valid"].get()
         if awvalid or "aw" in self.held:
             fields = tuple(self.aw[n].get() for n in ("id", "addr", "len", "size", "burst")) if awvalid else None
             self._stable("aw", awvalid, fields)
+            if awvalid and self.w_bursts + (self.w_offered >= 0) <= self.aw_accepted:
+                self._early_address(fields)
             if awvalid and self.drive_aw:
                 self.held.pop("aw", None)
+                self.aw_accepted += 1
                 self._accept_aw(*fields)
             elif awvalid:
                 self.held["aw"] = fields
                 self.aw_stalls += 1
 
         # write data
-        wvalid = self.w["valid"].get()
         if wvalid or "w" in self.held:
             fields = tuple(self.w[n].get() for n in ("data", "strb", "last")) if wvalid else None
             self._stable("w", wvalid, fields)
             if wvalid and self.drive_w:
                 self.held.pop("w", None)
                 self.w_beats.append(fields)
+                self.w_beat_count += 1
+                if fields[2]:
+                    self.w_bursts += 1
+                    self.w_offered = -1
+                    self.w_beat_count = 0
             elif wvalid:
                 self.held["w"] = fields
         self._complete_writes()
@@ -253,6 +280,18 @@ class HostMemory(Agent):
                 self._store(*store)
             for hook in self.response_hooks:
                 hook(awid, addr, resp, self.cycle)
+
+    # The write channel carries one burst at a time, and the first wvalid of a burst comes no later than
+    # its awvalid. Bursts are counted by address handshakes and by wlast.
+    def _early_address(self, fields):
+        awid, addr, length = fields[:3]
+        burst = self.aw_accepted
+        what = f"awvalid of write burst {burst} (awid {awid}, awaddr {addr:#x}, awlen {length}) high"
+        if self.w_bursts < burst:
+            offered = f"first offered in cycle {self.w_offered}" if self.w_offered >= 0 else "not yet offered"
+            self.fail(f"{what} while write burst {self.w_bursts} still has data to send (its data {offered}, "
+                      f"{self.w_beat_count} beats accepted), so two bursts overlap on the write channel")
+        self.fail(f"{what} before its first wvalid")
 
     def _accept_read(self, arid, addr, length, size, burst):
         beats = length + 1
