@@ -18,6 +18,7 @@ FLOWS = list(range(1, 33))
 RESPONSE_DELAY = 40
 SLOW_RESPONSE = 200
 IN_FLIGHT_RESPONSE = 300
+WREADY_HOLD = 5
 
 
 def rules_of(tree, flows):
@@ -605,3 +606,77 @@ class EntryInFlightTest(WriteErrorTest):
         await bench.wait(1000)
         await env.check_registers("after the entries in flight")
         await finish(env, self, FLOWS)
+
+
+@pyuvm.test()
+class WriteChannelOrderTest(WriteErrorTest):
+    """A host memory that holds WREADY low for five cycles whenever write data follows a cycle without it,
+    with AWREADY high: 40 NOP completions back to back, then reads of every table among them, overflow
+    entries with their two bursts included, then export records from the sweep beside completions and
+    reads with random WREADY on top. The write channel checks of the host memory see every burst, and
+    completions, read data, records, counts and registers follow the model."""
+
+    budget = 80_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        cfg = env.cfg
+        mem = env.mem
+        ring = env.ring
+        rng = random.Random(env.seed * 23 + 9)
+        await env.setup(irq=regmap.IRQ_ALL)
+        buffers = ReadBuffers(env, base=0x200000)
+        self.tree = tree = PortTree(0, base_row=4)
+        await env.install(tree, FLOWS)
+        mem.w_hold = WREADY_HOLD
+
+        # forty completions back to back
+        before = len(ring.history)
+        written = ring.written
+        done = await env.run_commands([nop() for _ in range(40)], limit=10_000)
+        bench.check(len(done) == 40 and ring.written - written == 40 and all(c.judged == WRITTEN for c in done),
+                    f"{ring.written - written} of {len(done)} NOP completions written and taken")
+        issued = [c.issued for c in ring.history[before:]]
+        self.logger.info("measured: 40 NOP completions written in %d cycles, %d WREADY holds so far",
+                         issued[-1] - issued[0], mem.w_holds)
+        bench.check(mem.w_holds > 0, "WREADY was never held under 40 completions")
+        await env.check_registers("after the NOPs")
+
+        # reads of every kind, overflow entries back to back, NOPs between them
+        _, row, slot = tree.rules[FLOWS[0]]
+        reads = []
+        for round_index in range(4):
+            for entry in rng.sample(range(cfg.ovf_entries), 3):
+                reads.append(buffers.command(0, READ_LEVEL_OVERFLOW, entry, 0, round_index % 2))
+            reads.append(buffers.command(0, READ_LEVEL_LEAF, row, slot, round_index % 2, odd=True))
+            reads.append(buffers.command(0, 1, round_index % 2, 0, 1 - round_index % 2))
+            reads.append(buffers.command(0, READ_LEVEL_MAP, 0, 0, round_index % 2))
+            env.submit([nop() for _ in range(rng.randrange(2, 6))])
+        await env.wait_commands(limit=20_000)
+        bench.check(all(read.done and not read.error_offsets and read.data for read in reads),
+                    "a read under the held WREADY did not complete with its data")
+        overflow = [read for read in reads if read.level == READ_LEVEL_OVERFLOW]
+        bench.check(all(len(read.bursts) == 2 for read in overflow), "an overflow read did not write two bursts")
+        self.logger.info("reads checked by kind: %s", buffers.summary())
+
+        # records beside completions and reads, random WREADY on top of the holds
+        mem.w_ready_p = 0.7
+        env.keys(rules_of(tree, FLOWS), rate=0.5, miss_ratio=0.05)
+        await env.regs.write(regmap.SWEEP_PERIOD, 1)
+        records = env.export.written
+        for round_index in range(12):
+            env.submit([nop() for _ in range(rng.randrange(4, 12))] + [tree.rewrite(rng.choice(FLOWS))])
+            buffers.command(0, READ_LEVEL_OVERFLOW, rng.randrange(cfg.ovf_entries), 0, round_index % 2)
+            buffers.command(0, rng.choice((0, 1, READ_LEVEL_LEAF, READ_LEVEL_MAP)), 0, 0, round_index % 2)
+            await bench.wait(rng.randrange(100, 300))
+        await env.wait_commands(limit=20_000)
+        await bench.wait_until(lambda: env.export.written > records + 40, 20_000, "40 records under the holds")
+        await env.regs.write(regmap.SWEEP_PERIOD, 0)
+        env.stop_keys()
+        await env.drain(limit=8000)
+        buffers.check_counters()
+        bench.check(not buffers.outstanding(), f"{len(buffers.outstanding())} reads not completed")
+        self.logger.info("measured: %d completions, %d records and %d reads written, %d WREADY holds",
+                         ring.written, env.export.written, len(buffers.records), mem.w_holds)
+        mem.w_ready_p = 1.0
+        await finish(env, self, FLOWS, buffers)
