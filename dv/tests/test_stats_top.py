@@ -27,6 +27,9 @@ FLOW_W = 16
 LEN_W = 14
 HOLE_OFFSETS = [13, 29, 21]
 SPREAD = [40 + 13 * index for index in range(8)]
+RESTART_FLOWS = list(range(64))
+RESTART_AT = 24
+ZERO_HOLDS = (300, 4)
 
 
 # the sweep's pace under saturated hits: each bank waits for a maintenance opportunity of its parity
@@ -1010,4 +1013,76 @@ class PrescalePhaseTest(ExtTest):
         bench.check(decisive >= 8, f"only {decisive} of 10 events had a single allowed time")
         await env.load([slot_write(0, row, slot, rule)])
         await env.final_drain()
+        await env.check_final_stamp()
+
+
+# flows of the records from `start` on, split where the flow order falls, so at a new pass
+def passes_of(records, start):
+    runs = [[]]
+    for cycle, record in records[start:]:
+        if runs[-1] and record.flow <= runs[-1][-1][1]:
+            runs.append([])
+        runs[-1].append((cycle, record.flow))
+    return runs
+
+
+@pyuvm.test()
+class SweepRestartTest(ExtTest):
+    """Zero written to SWEEP_PERIOD as the records of a pass reach flow 24, with every read of the pass
+    waiting for its gap under hits in every cycle of both lanes, and 1 written again 300 cycles and, in
+    the next pass, 4 cycles after the zero is accepted: the running pass ends after the flow being read,
+    the next pass begins at flow 0 and goes up, and every count is in a record or a flush."""
+
+    budget = 60_000
+
+    async def scenario(self, env):
+        bench = env.bench
+        regs = env.regs
+        export = env.export
+        await env.setup()
+        trees = [PortTree(tree, base_row=4 + 4 * tree) for tree in range(2)]
+        for index, tree in enumerate(trees):
+            await env.install(tree, RESTART_FLOWS[32 * index:32 * (index + 1)])
+        env.keys([tree.rule(flow) for tree in trees for flow in tree.rules], rate=1.0)
+        await bench.wait(2 * env.latency)
+        probe = await regs.write(SWEEP_PERIOD, 1)
+        delay = max(probe.addr_done, probe.data_done) - probe.issued
+        first, last = RESTART_FLOWS[0], RESTART_AT + 1
+
+        for hold in ZERO_HOLDS:
+            count = len(export.records)
+            await bench.wait_until(lambda: len(export.records) > count and export.records[-1][1].flow == RESTART_AT,
+                                   20_000, f"a record of flow {RESTART_AT}")
+            mark = len(export.records)
+
+            # zero, then the period again `hold` cycles after the zero is accepted
+            stop = regs.post(RegAccess(True, SWEEP_PERIOD, 0))
+            await bench.wait_until(lambda: stop.addr_done >= 0 and stop.data_done >= 0, 100, "the zero accepted")
+            stopped = max(stop.addr_done, stop.data_done)
+            again = regs.post(RegAccess(True, SWEEP_PERIOD, 1, start=stopped + hold - delay))
+            await again.done.wait()
+            restarted = max(again.addr_done, again.data_done)
+            bench.check(restarted - stopped == hold, f"SWEEP_PERIOD written 1 {restarted - stopped} cycles after "
+                                                     f"the zero, {hold} wanted")
+
+            def settled():
+                runs = passes_of(export.records, mark)
+                return len(runs) > 1 and len(runs[1]) >= 4 or any(flow > last for _, flow in runs[0])
+
+            await bench.wait_until(settled, 20_000, "the records of the next pass")
+            runs = passes_of(export.records, mark)
+            ended, begun = runs[0], runs[1] if len(runs) > 1 else []
+            self.logger.info("zero held %d cycles from cycle %d: records of the old pass %s, of the next %s",
+                             hold, stopped, ended, begun[:6])
+            bench.check(all(flow == last for _, flow in ended),
+                        f"zero written to SWEEP_PERIOD in cycle {stopped} after the record of flow {RESTART_AT}, "
+                        f"the pass went on with flows {[flow for _, flow in ended]}, it ends after flow {last} at "
+                        f"the latest")
+            bench.check(begun and begun[0][1] == first,
+                        f"the pass after the zero began at flow {begun[0][1] if begun else None}, expected {first}")
+            bench.check(begun[0][0] > restarted, f"a record of the next pass in cycle {begun[0][0]}, before "
+                                                 f"SWEEP_PERIOD was written 1 again in cycle {restarted}")
+
+        env.check_answers()
+        await env.final_drain(slack=64)
         await env.check_final_stamp()
