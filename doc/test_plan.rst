@@ -232,6 +232,13 @@ the two either side of a change that the model gives. A capture register is comp
 IRQ_STATUS bit is set. At the end every entry of both rings in host memory must equal the last write to it
 that received a good response, with the phase that the host wrote into it where a later write failed.
 
+The host memory checks the write channel of the AXI4 master in every top-level test, counting bursts by
+address handshake and by ``wlast``. ``awvalid`` of a burst must not be high before the burst's first
+``wvalid`` has been, so the next burst's address never waits while data of the burst before it is still
+to be accepted, and ``awvalid`` and ``wvalid`` must stay high with the same payload until they are
+accepted. A test can have the host memory hold ``wready`` low for a number of cycles whenever write data
+follows a cycle without it, on top of the random ready levels.
+
 The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
 phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
 checks every record's address, phase, format and sums, and that each hit ends in exactly one record or
@@ -1002,6 +1009,14 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - TS_PRESCALE 0, then 999, 9 written below the running count, 99 written above it and a value
        30 above the count, with events placed just before and after the ticks that the rule gives
      - timestamp model (``dv/model/stats.py``) from every TS_PRESCALE write the testbench makes
+   * - ``stats_top``
+     - ``SweepRestartTest``
+     - the running pass ending after the flow being read when zero is written to SWEEP_PERIOD, the next
+       pass starting at flow 0 and going up only after the nonzero write, the counter invariant
+     - 64 flows with one exact rule each in two trees, keys in every cycle of both lanes, TOKEN_SHARE and
+       MAINT_SHARE at their reset values, SWEEP_PERIOD 1, zero written at the record of flow 24 and 1
+       written again 300 cycles and then 4 cycles after the zero is accepted
+     - statistics model, Flow statistics and export section of the specification
    * - ``overflow_top``
      - ``OverflowBackToBackTest``
      - every key of both lanes, no key inside a batch, LANE_TOKENS, lane 0 leading by the mask FIFO depth
@@ -1220,6 +1235,15 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - write responses 300 cycles after their data, eight single NOPs on the first and second passes of
        the completion ring and five records on the first and second passes of the export ring, four of
        the NOPs' completions and two of the records failed
+     - model
+   * - ``write_errors``
+     - ``WriteChannelOrderTest``
+     - the write channel rules of the host memory on every burst, each completion, the read data of
+       every table, the two bursts of each overflow read, and records, counts and registers as in
+       ``CompletionWriteErrorTest``
+     - a host memory holding WREADY low for five cycles whenever write data follows a cycle without it,
+       AWREADY high: 40 NOPs back to back, 24 reads with 12 of overflow entries among NOPs, then the
+       sweep under keys at 0.5 with NOPs, rewrites and reads and WREADY 70 % on top
      - model
    * - ``soak``
      - ``RandomSoakTest``
