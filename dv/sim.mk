@@ -17,7 +17,7 @@ top_3_TESTS := ValidationTest ReadValidationTest OverflowPairTest ErrorResultsTe
   MidTrafficResetTest SaturatedUpdatesTest
 
 stats_top_PARTS := stats_top_1 stats_top_2 stats_top_3
-stats_top_1_TESTS := FlushSweepTieTest FlushStallTest PrescalePhaseTest
+stats_top_1_TESTS := FlushSweepTieTest FlushStallTest PrescalePhaseTest SweepRestartTest
 stats_top_2_TESTS := FlushHeldRecordTest FlushIssuedRecordTest SweepResetTest FlushPartialSweepTest \
   CounterForwardDeepTest
 
