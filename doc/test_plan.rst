@@ -1901,6 +1901,34 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - a record's packet or byte sum past its field stops at the largest value and sets the error
      - bank rows whose packet sum passes 2^32 − 1 or whose byte sum passes 2^64 − 1, and a small flow
      - record rules of the interface specification
+   * - ``export``
+     - ``sweep_stop_ends_pass_at_flow_read``
+     - the zero held until the pass ends, the flow being read finished with its record, no later flow
+       read and the next pass started at flow 0
+     - ``SWEEP_PERIOD`` written 0 and back to 1 within four cycles while a flow's reads wait for slow
+       gaps under saturated hits
+     - bank model of the testbench
+   * - ``export``
+     - ``sweep_stop_while_ring_full``
+     - the pass ended with no flow being read, the held records written once the host consumes and flow
+       0 read next
+     - the same writes while the sweep waits on a full ring
+     - bank model of the testbench
+   * - ``export``
+     - ``period_lowered_to_one_starts_pass``
+     - the next pass requesting flow 0 within three cycles of the write
+     - ``SWEEP_PERIOD`` 100,000 through a pass, then 1 once the pass has ended
+     - sweep rules of the interface specification
+   * - ``export``
+     - ``period_lowered_below_elapsed_starts_pass``
+     - the same
+     - ``SWEEP_PERIOD`` 100,000 through a pass, then half the cycles since that pass started
+     - sweep rules of the interface specification
+   * - ``export``
+     - ``period_raised_during_pass_delays_next``
+     - passes starting 8,000 to 8,003 cycles apart
+     - ``SWEEP_PERIOD`` raised from 64 to 8,000 early in a pass of about 2,600 cycles
+     - sweep rules of the interface specification
    * - ``axi_wr_arb``
      - ``bursts_leave_whole_in_address_order``
      - every burst leaving whole, the data following the addresses, every response returning to its

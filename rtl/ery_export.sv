@@ -59,6 +59,7 @@ module ery_export #(
   localparam int unsigned TERMS = 8;
   localparam int unsigned INDEX_W = 16;
   localparam int unsigned INFLIGHT_W = INDEX_W + 1;
+  localparam int unsigned PERIOD_W = 32;
 
   localparam logic [FLOW_INDEX_W-1:0] LAST_FLOW = FLOW_INDEX_W'(FLOWS - 1);
 
@@ -112,7 +113,7 @@ module ery_export #(
   logic [FLOW_INDEX_W-1:0] flow_q;
   logic [FLOW_INDEX_W-1:0] flow_next;
   logic current_q;
-  logic [31:0] timer_q;
+  logic [PERIOD_W-1:0] elapsed_q;
   logic [ENTRY_W-1:0] current_entry;
   logic [ENTRY_W-1:0] next_entry;
   logic skip;
@@ -213,8 +214,8 @@ module ery_export #(
   assign pass_stop = stop_q || (sweep_period == '0);
   assign pass_last = (flow_q == LAST_FLOW) || pass_stop;
   assign pass_end = pass_q && (advance ? pass_last : (!current_q && pass_stop));
-  assign pass_start = !pass_q && enable && init_done && (sweep_period != '0) && (timer_q == '0)
-      && buffer_empty;
+  assign pass_start = !pass_q && enable && init_done && (sweep_period != '0)
+      && (elapsed_q >= sweep_period) && buffer_empty;
 
   // an entry is taken for the next flow in the cycle the current one is done, so that a flow
   // can start every cycle while the banks keep up
@@ -232,12 +233,14 @@ module ery_export #(
     end
   end
 
+  // elapsed_q saturates so that it never wraps back below a long period, and it resets to its
+  // largest value so that the first pass after reset does not wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_q    <= 1'b0;
       flow_q    <= '0;
       current_q <= 1'b0;
-      timer_q   <= '0;
+      elapsed_q <= '1;
       stop_q    <= 1'b0;
     end else begin
       stop_q <= pass_q && pass_stop && !pass_end;
@@ -245,10 +248,10 @@ module ery_export #(
         pass_q    <= 1'b1;
         flow_q    <= '0;
         current_q <= 1'b1;
-        timer_q   <= sweep_period - 1'b1;
+        elapsed_q <= PERIOD_W'(1);
       end else begin
-        if (timer_q != '0) begin
-          timer_q <= timer_q - 1'b1;
+        if (elapsed_q != '1) begin
+          elapsed_q <= elapsed_q + 1'b1;
         end
         if (advance) begin
           flow_q <= pass_last ? '0 : flow_next;
@@ -628,6 +631,33 @@ module ery_export #(
 
   flush_wait_covers_inflight :
   assert property (@(posedge clk) disable iff (!rst_n) flush_wait_q <= inflight);
+
+  // pass start against the period
+  // since_start_q is wide enough never to saturate in a simulation
+  logic started_q;
+  logic [2*PERIOD_W-1:0] since_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q     <= 1'b0;
+      since_start_q <= '0;
+    end else if (pass_start) begin
+      started_q     <= 1'b1;
+      since_start_q <= (2 * PERIOD_W)'(1);
+    end else begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  sweep_start_waits_for_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start && started_q |-> since_start_q >= (2 * PERIOD_W)'(sweep_period));
+
+  sweep_start_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pass_q && enable && init_done && sweep_period != '0 && buffer_empty
+          && (!started_q || since_start_q >= (2 * PERIOD_W)'(sweep_period))
+      |-> pass_start);
 `endif
 
 endmodule

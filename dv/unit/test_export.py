@@ -743,3 +743,100 @@ async def sweep_stop_while_ring_full(dut):
                          f"to {held}")
     await tb.drain()
     tb.check_totals()
+
+
+# a pass that may start in the cycle in which a new SWEEP_PERIOD reaches the block shows as a read of flow 0
+# within this many cycles
+START_SLACK = 3
+
+
+def flow_zero_requested(tb):
+    valid = read(tb.dut.sweep_req_valid)
+    return any((valid >> lane) & 1 and tb.field("sweep_req_flow", lane, 16) == 0 for lane in range(2))
+
+
+async def pass_start(tb, limit):
+    """The cycle of the next pass's request for flow 0, or None within the limit."""
+    for _ in range(limit):
+        await tb.step()
+        if flow_zero_requested(tb):
+            return tb.cycle
+    return None
+
+
+async def pass_end(tb, limit):
+    for _ in range(limit):
+        await tb.step()
+        if read(tb.dut.idle):
+            return
+    raise CheckError(f"the pass did not end within {limit} cycles")
+
+
+async def write_period(tb, value):
+    """Writes SWEEP_PERIOD at the next falling edge and returns that cycle."""
+    cycle = tb.cycle + 1
+    tb.period_writes = {cycle: value}
+    await tb.step()
+    return cycle
+
+
+async def lowered_period_starts_pass(dut, seed, lowered):
+    """SWEEP_PERIOD 100,000 while a pass runs to its end, then a smaller value: the next pass starts as soon
+    as the cycles since the previous start reach the new value. lowered(cycles) gives that value from the
+    cycles since the first read of the previous pass."""
+    tb = await bench(dut, seed)
+    tb.hit_rate = 0.0
+    dut.sweep_period.value = 100_000
+    first = await pass_start(tb, 100)
+    if first is None:
+        raise CheckError("the first pass did not start after reset")
+    await pass_end(tb, 5 * tb.flows)
+    await tb.run(300)
+    value = lowered(tb.cycle - first)
+    written = await write_period(tb, value)
+    started = await pass_start(tb, 2000)
+    if started is None:
+        raise CheckError(f"no pass within 2000 cycles of SWEEP_PERIOD {value}, written {written - first} cycles "
+                         "after the previous pass started")
+    dut._log.info(f"pass started {started - written} cycles after SWEEP_PERIOD {value} was written")
+    if started - written > START_SLACK:
+        raise CheckError(f"the pass started {started - written} cycles after SWEEP_PERIOD {value} was written, "
+                         f"more than {START_SLACK}")
+    await tb.drain()
+    tb.check_totals()
+
+
+@cocotb.test()
+async def period_lowered_to_one_starts_pass(dut):
+    """SWEEP_PERIOD goes from 100,000 to 1 after a pass has ended."""
+    await lowered_period_starts_pass(dut, 23, lambda cycles: 1)
+
+
+@cocotb.test()
+async def period_lowered_below_elapsed_starts_pass(dut):
+    """SWEEP_PERIOD goes from 100,000 to half the cycles since the previous pass started."""
+    await lowered_period_starts_pass(dut, 24, lambda cycles: cycles // 2)
+
+
+@cocotb.test()
+async def period_raised_during_pass_delays_next(dut):
+    """SWEEP_PERIOD goes from 64 to 8,000 early in a pass that takes about 2,600 cycles. The next pass starts
+    8,000 cycles after the previous one, and not when the old value has passed."""
+    tb = await bench(dut, 25)
+    tb.hit_rate = 0.0
+    raised = 8000
+    first = await pass_start(tb, 100)
+    if first is None:
+        raise CheckError("the first pass did not start after reset")
+    await tb.run(10)
+    await write_period(tb, raised)
+    await pass_end(tb, 5 * tb.flows)
+    started = await pass_start(tb, raised + 2000)
+    if started is None:
+        raise CheckError(f"no second pass within {raised + 2000} cycles of the first")
+    apart = started - first
+    dut._log.info(f"passes started {apart} cycles apart")
+    if not raised <= apart <= raised + START_SLACK:
+        raise CheckError(f"passes started {apart} cycles apart with SWEEP_PERIOD {raised}")
+    await tb.drain()
+    tb.check_totals()
