@@ -1259,9 +1259,11 @@ The export sweep visits the flows in ascending order from flow 0, reads and clea
 in all four banks of the two lanes, and writes a record when the summed packet delta is nonzero or the
 flow has an error. A pass starts when ``CTRL.enable`` and ``STATUS.init_done`` are set, ``SWEEP_PERIOD``
 is nonzero, the previous pass has ended and at least ``SWEEP_PERIOD`` cycles have passed since the
-previous pass started. Clearing ``CTRL.enable`` lets the running pass finish. Writing zero to
-``SWEEP_PERIOD`` ends the running pass after the flow being read, and the next pass starts again at flow
-0. When the export ring is full the sweep waits and the counters keep counting.
+previous pass started, counted against the value that the register holds in each cycle. Clearing
+``CTRL.enable`` lets the running pass finish. Writing zero to ``SWEEP_PERIOD`` ends the running pass
+after the flow being read, or at once while no flow is being read, even if another value is written
+before that flow is done. The next pass starts again at flow 0. When the export ring is full the sweep
+waits and the counters keep counting.
 
 A bank takes one operation in each of its read phases, chosen in this order: the slot's hit, flush or
 counter read, then a flush's clear waiting for that bank, then a counter read waiting for that bank, and
