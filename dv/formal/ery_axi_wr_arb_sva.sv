@@ -88,9 +88,10 @@ module ery_axi_wr_arb_sva #(
   address_after_earlier_data :
   assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> port_owed_q <= 0);
 
+  // plain compares, because Verilator takes a negative bound of an inside range as unsigned
   one_burst_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_lead_q inside {[0 : 1]} && port_owed_q inside {[-1 : 1]});
+      port_lead_q >= 0 && port_lead_q <= 1 && port_owed_q >= -1 && port_owed_q <= 1);
 
 endmodule
 
