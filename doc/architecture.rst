@@ -404,7 +404,10 @@ size, where the delay (21 cycles) is shorter than the 32 cycles between opportun
 The completion writer, read-back and the export unit share the AXI4 write channel through a
 round-robin arbiter (``ery_axi_wr_arb``). A client keeps the channel from its address to its last data
 beat, the address and data are registered on the way out, and responses return to their client by ID
-with ``bready`` held high, because every client reserves room for its responses before it issues.
+with ``bready`` held high, because every client reserves room for its responses before it issues. A
+burst's address and first beat enter the two output registers together, and only once both are free,
+so the address of a burst never leaves before its data has started or while the last beat of the burst
+ahead still waits for ``wready``.
 
 A write response with ``bresp`` bit 1 set is taken like any other, and its client also registers a
 write-error pulse in the cycle after the handshake. The completion writer sends the ring index of the

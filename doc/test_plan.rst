@@ -1968,6 +1968,18 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - the data offered without waiting for AWREADY
      - a slave that raises AWREADY only once it has seen WVALID of the burst
      - the bursts offered
+   * - ``axi_wr_arb``
+     - ``next_address_waits_for_the_data``
+     - no address before the first beat of its burst, and none while a beat of an earlier burst is
+       still to leave
+     - three clients with one- and two-beat bursts back to back, AWREADY high, a slave that holds
+       WREADY low for five cycles whenever data follows a cycle without it
+     - the write channel rules of the interface specification
+   * - ``axi_wr_arb``
+     - ``next_address_waits_for_the_data_with_gaps``
+     - as above, with at least 10 held beats
+     - as above, with the clients offering in half the cycles
+     - the write channel rules of the interface specification
 
 Corner cases and review rows
 ----------------------------
@@ -2328,7 +2340,8 @@ a rollback, so that no proof can pass on assumptions that leave no run. ``dv/for
 the target on any proof whose status is not PASS, and a proof that does not build, times out
 (``FORMAL_WALL_S``, 900 seconds) or is undecided counts as failed.
 
-No proof has found a counterexample in the RTL. The failures met while the harnesses were written were
+The write channel rules of the arbiter's proof fail on an arbiter that takes the next address while
+the last beat of the burst ahead still waits. No other proof has found a counterexample in the RTL. The failures met while the harnesses were written were
 induction steps that started from unreachable states, each closed by an invariant, and two faults of
 the harnesses themselves: the completion harness forbade an issue in the cycle in which both write
 channels take the watched write, and the fence harness lacked the parser's rule that only one fence or
@@ -2426,9 +2439,10 @@ compare sees its own profile.
        while fewer results than the credit count are in the merger and its buffer, which is what
        admission guarantees, because its credit count plus the results in flight equals the loop.
    * - ``ery_axi_wr_arb``
-     - The data bursts leave in the order of their addresses and are never more than two bursts
-       apart from them, every beat of a burst comes from one client, and every write response goes
-       to the client that owns its id and to no other.
+     - The data bursts leave in the order of their addresses and are never more than one burst
+       apart from them, no address leaves before the first beat of its burst or while a beat of an
+       earlier burst is still to leave, every beat of a burst comes from one client, and every write
+       response goes to the client that owns its id and to no other.
      - PDR
      - Client addresses, data beats and last flags, response ready, the subordinate's ready signals
        and its responses are free. Clients hold valid until taken, and the subordinate answers only
