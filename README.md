@@ -34,6 +34,13 @@ runs of the results table, all on that RTL. The read-row select of the macro-til
 per column of macros, which brought the reduced top's synthesis estimate back within the clock. No data
 corruption or hang is known.
 
+After release 1.1, two faults of the RTL were mended. The write arbiter now starts a burst with its
+address and first data beat together, once both output registers are free, so the next burst's address
+never leaves while the last beat of the burst ahead still waits for `wready`. The export sweep now keeps
+a zero written to `SWEEP_PERIOD` until the running pass ends, even when a new period is written before
+the flow being read is done, and starts a pass once the cycles since the previous start reach the period
+held at that moment.
+
 Release 1.0 (commit 317e585) has every feature of the requirements' first release and none of their
 later work. After it, the admission unit stopped earning a token credit for a reserved maintenance slot
 that stays empty (`doc/design_review.rst`, row 49), and the error log sized its entry count from its
@@ -111,7 +118,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Quantity | Target | Measured | Met | Make target |
 | --- | --- | --- | --- | --- |
 | Lint and elaboration, full and reduced sizes | clean | clean | yes | `make lint elab` |
-| Unit and top-level tests with assertions | every test passes | 275 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
+| Unit and top-level tests with assertions | every test passes | 284 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
 | Reduced top-level suites on the team's simulator | every test passes | 127 tests, all pass but `FlushRateTest` (expected failure); 2,250 s on four cores of a shared machine, 6,634 s of CPU, RTL of release 1.1 | no | `make release-top` |
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical, also for keys of every profile | yes | `make test` (`top_full`, `FullSizeLatencyTest`, `FullSizeProfileTest`) |
 | Latency, reduced size, every key | identical | 24 cycles, identical | yes | `make test` (`top_1` to `top_4`) |
@@ -123,7 +130,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Overflow writes only, as above | 100 M/s, no key dropped | 134.6 M/s per lane, no key dropped | yes | `make test` (`overflow_top`, `OverflowWriteRateTest`) |
 | Export sweep, saturated hits and updates, MAINT_SHARE 2 | none stated | 32 cycles a flow (reduced size), 7.3 ms a pass computed for full size | n/a | `make test` (`stats_top`, `SweepProgressTest`) |
 | Delete and flush pairs under keys of every rule in both lanes | about LAT + 20 = 44 cycles a pair (specification) | 53.7 cycles a pair | no | `make test` (`update`, `FlushRateTest`) |
-| Line and branch coverage of `rtl/`, cover points | 90 % of lines and of branches, every bin hit or excluded | 97.2 % of lines (722 of 743), 99.5 % of branches (1,038 of 1,043), 278 of 278 bins hit, 15 excluded | yes | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points | 90 % of lines and of branches, every bin hit or excluded | 97.2 % of lines (723 of 744), 99.5 % of branches (1,038 of 1,043), 278 of 278 bins hit, 15 excluded | yes | `make coverage` |
 | Proofs at the formal size | every proof PASS | 14 proofs and 13 cover runs PASS, the counter proof bounded at 20 cycles | yes | `make formal` |
 | One-line faults | each killed or proved equivalent, at most two waived | 66 rows: 58 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
 | Murphi protocol models | pass | all three pass | yes | `make model` |
