@@ -119,7 +119,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | --- | --- | --- | --- | --- |
 | Lint and elaboration, full and reduced sizes | clean | clean | yes | `make lint elab` |
 | Unit and top-level tests with assertions | every test passes | 284 tests, all pass but `FlushRateTest` (expected failure) | no | `make test` |
-| Reduced top-level suites on the team's simulator | every test passes | 127 tests, all pass but `FlushRateTest` (expected failure); 2,250 s on four cores of a shared machine, 6,634 s of CPU, RTL of release 1.1 | no | `make release-top` |
+| Reduced top-level suites on the team's simulator | every test passes | 129 tests, all pass but `FlushRateTest` (expected failure); 762 s on three jobs of a shared machine, 2,293 s of CPU, RTL of commit ed46487 | no | `make release-top` |
 | Latency, full size, every key of both lanes | at most 48 cycles, identical | 45 cycles, identical, also for keys of every profile | yes | `make test` (`top_full`, `FullSizeLatencyTest`, `FullSizeProfileTest`) |
 | Latency, reduced size, every key | identical | 24 cycles, identical | yes | `make test` (`top_1` to `top_4`) |
 | Keys per cycle, keys and updates saturated | at least 7 in 8 per lane | 0.8750 in each lane | yes | `make test` (`top_3`, `SaturatedUpdatesTest`) |
