@@ -79,7 +79,7 @@ PNR_SYNTH ?= $(PNR_DIR)/synth
 PNR_UNIT_DIR ?= $(PNR_DIR)/units
 PNR_RUNS := $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: pnr-synth
+pnr: pnr-budgets
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
 	@[ -n "$(LAYPNR)" ] && [ -x "$(LAYPNR)" ] || { echo "pnr: laypnr is not on the PATH"; exit 1; }
 	@echo "pnr: laypnr under $(FLOW_HOME), $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(PNR_THREADS) threads each"
@@ -99,6 +99,25 @@ pnr-synth: filelist
 	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"
 	@grep -E '^Note: \[FLOW-040\]' $(PNR_SYNTH)/synth.log
 
+# port budgets of every unit from one flat timing run of that netlist in laypnr, at the slow corner
+PNR_BUDGETS := $(PNR_DIR)/budgets
+PNR_FEED ?= 400
+PNR_LEFS := $(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef \
+  $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram*.lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile*.lef))
+
+pnr-budgets: pnr-synth
+	@mkdir -p $(PNR_BUDGETS)
+	@echo "pnr: port budgets, laypnr, log in $(PNR_BUDGETS)/budgets.log"
+	@start=$$(date +%s); cd $(PNR_BUDGETS) && env BUDGET_NETLIST=$(PNR_SYNTH)/$(TOP).v BUDGET_TOP=$(TOP) \
+	  BUDGET_SDC=$(CURDIR)/$(SDC) BUDGET_DIR=$(PNR_BUDGETS) BUDGET_FEED=$(PNR_FEED) "BUDGET_LEFS=$(PNR_LEFS)" \
+	  "BUDGET_LIBS=$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  "BUDGET_UNITS=$(foreach unit,$(PNR_UNITS),$(unit) {$($(unit)_PATH)} $(if $($(unit)_HOLLOW),1,0))" \
+	  $(LAYPNR) -exit $(CURDIR)/pnr/port_budgets.tcl > budgets.log 2>&1 \
+	  || { tail -20 budgets.log; exit 1; }; \
+	for unit in $(PNR_UNITS); do [ -s $(PNR_BUDGETS)/$$unit.sdc ] || { echo "pnr: no budgets for $$unit"; exit 1; }; done; \
+	grep '^port_budgets:' budgets.log; echo "pnr: budgets took $$(( $$(date +%s) - start )) s"
+
 # a unit whose netlist, constraints and configuration are unchanged keeps the stages that the flow has
 # finished, and any other starts afresh, because the flow is told that its inputs are old
 $(PNR_RUNS): pnr-%:
@@ -107,13 +126,15 @@ $(PNR_RUNS): pnr-%:
 	  $(if $($*_HOLLOW),--hollow) --name-file $(PNR_UNIT_DIR)/$*/module
 	@cd $(PNR_UNIT_DIR)/$* && results=results/asap7/$*/base && \
 	  { cmp -s $*.v $$results/1_2_yosys.v && cmp -s $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc && \
-	    cmp -s $(CURDIR)/$(PNR_CONFIG) config.mk \
+	    cmp -s $(CURDIR)/$(PNR_CONFIG) config.mk && cmp -s $(PNR_BUDGETS)/$*.sdc budgets.sdc \
 	    || { rm -rf results logs reports objects flow.status && mkdir -p $$results && cp $(CURDIR)/$(PNR_CONFIG) config.mk && \
-	         cp $*.v $$results/1_2_yosys.v && cp $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc; }; }
+	         cp $(PNR_BUDGETS)/$*.sdc budgets.sdc && cp $*.v $$results/1_2_yosys.v && cp $(CURDIR)/$(SDC) $$results/1_2_yosys.sdc; }; }
 	@echo "pnr: $*, log in $(PNR_UNIT_DIR)/$*/flow.log"
 	@# the flow's own make runs its stages one after the other, as it must
 	@start=$$(date +%s); results=$(PNR_UNIT_DIR)/$*/results/asap7/$*/base; \
+	PORT_BUDGETS=$(PNR_UNIT_DIR)/$*/budgets.sdc \
 	MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_UNIT_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl \
 	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_UNIT_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
 	  DESIGN_NAME=$$(cat $(PNR_UNIT_DIR)/$*/module) DESIGN_NICKNAME=$* SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/$*/$*.v \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(PNR_UNIT_DIR)/$*/flow.log 2>&1; \
@@ -121,7 +142,7 @@ $(PNR_RUNS): pnr-%:
 	[ $$status -eq 0 ] || { tail -20 $(PNR_UNIT_DIR)/$*/flow.log; echo "pnr: $* stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
 	echo "pnr: $* took $$(( $$(date +%s) - start )) s"
 
-.PHONY: pnr pnr-synth $(PNR_RUNS)
+.PHONY: pnr pnr-synth pnr-budgets $(PNR_RUNS)
 
 # gate-level simulation of the layout size's synthesized netlist on Poppy, from unknown register values,
 # with the platform's cell models and the memory macros' simulation models
