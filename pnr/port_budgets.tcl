@@ -1,9 +1,12 @@
-foreach name {BUDGET_NETLIST BUDGET_TOP BUDGET_SDC BUDGET_DIR BUDGET_UNITS BUDGET_LEFS BUDGET_LIBS BUDGET_FEED} {
+foreach name {BUDGET_NETLIST BUDGET_TOP BUDGET_SDC BUDGET_DIR BUDGET_UNITS BUDGET_LEFS BUDGET_LIBS BUDGET_FEED
+  BUDGET_FEED_HOLLOW BUDGET_GUARD} {
   if {![info exists ::env($name)]} {
     error "port_budgets: $name is not set"
   }
 }
 set feed $::env(BUDGET_FEED)
+set feed_hollow $::env(BUDGET_FEED_HOLLOW)
+set guard $::env(BUDGET_GUARD)
 
 foreach lef $::env(BUDGET_LEFS) {
   read_lef $lef
@@ -84,7 +87,7 @@ foreach pin $boundary_pins {
     continue
   }
   set driver ""
-  set load_owners {}
+  set loads {}
   set to_output 0
   set iterator [$net connected_pin_iterator]
   while {[$iterator has_next]} {
@@ -99,7 +102,7 @@ foreach pin $boundary_pins {
       if {[$other is_driver]} {
         set driver $other
       } else {
-        lappend load_owners [owner $other]
+        lappend loads $other
       }
     }
   }
@@ -110,64 +113,123 @@ foreach pin $boundary_pins {
     set name [get_full_name $driver]
     set from_port [$driver is_top_level_port]
     set driver_owner [expr {$from_port ? "port" : [owner $driver]}]
-    set to_hollow 0
-    foreach load_owner [lsort -unique $load_owners] {
-      if {$load_owner ne $driver_owner && [lsearch -exact $hollow_paths $load_owner] >= 0} {
-        set to_hollow 1
+    set net_driver($key) $name
+    set driver_owner_of($name) $driver_owner
+    set driver_info($name) [list $from_port $to_output]
+    foreach load $loads {
+      if {[owner $load] ne $driver_owner} {
+        lappend driver_loads($name) $load
       }
     }
-    set net_driver($key) $name
-    set driver_info($name) [list $from_port $to_hollow $to_output \
-      [expr {!$from_port && [lsearch -exact $hollow_paths $driver_owner] >= 0}]]
   }
   set pin_net([get_full_name $pin]) $net_driver($key)
   incr net_count
 }
 puts "port_budgets: [llength $boundary_pins] boundary pins on $net_count nets"
 
+# paths that pass through a layout, from the net it receives to the net it drives
+set pairs {}
+foreach name [array names driver_loads] {
+  foreach load $driver_loads($name) {
+    set layout [owner $load]
+    foreach reached [get_fanout -from $load] {
+      set reached_name [get_full_name $reached]
+      if {$reached_name ne $name && [info exists driver_owner_of($reached_name)]
+          && $driver_owner_of($reached_name) eq $layout} {
+        dict set pairs "$name $reached_name" $layout
+      }
+    }
+  }
+}
+puts "port_budgets: [dict size $pairs] pairs of nets with a path through a layout"
+
 # wide nets buffered as the layout will, since a net of thousands of pins would count its load unbuffered
 repair_design -pre_placement
 
-# Every net across a unit boundary gets one boundary time: the latest arrival plus half the slack, moved
-# by half the feed-through allowance (at most a quarter of the slack) toward a hollow layout on either
-# side, whose own logic would otherwise get no more than its delay in synthesis. The driving unit gets
-# output_max period - t and every receiving unit input_max t, so each boundary sums to the period. A net
-# between a unit and the block's ports keeps the block's own port delays.
+# Every net across a unit boundary gets one boundary time t, first its latest arrival plus half its
+# slack. A path that passes through a layout then moves the time of the net it enters by earlier and
+# that of the net it leaves by later until the layout has its delay in synthesis plus the feed-through
+# allowance (more for a hollow layout, whose die is sized for its pins), since it would otherwise get no
+# more than that delay. The driving unit gets output_max
+# period - t and every receiving unit input_max t, so each boundary sums to the period. A net between
+# a unit and the block's ports keeps the block's own port delays.
 set input_max 350
 set output_max 350
 set no_path [expr {int(ceil($period / 2.0))}]
-set log [open $::env(BUDGET_DIR)/nets.tsv w]
-puts $log "driver\tarrival\tslack\tfrom_hollow\tto_hollow\ttime"
 foreach name [array names driver_info] {
-  lassign $driver_info($name) from_port to_hollow to_output from_hollow
+  lassign $driver_info($name) from_port to_output
   set driver [get_pins -quiet $name]
   if {$driver eq ""} {
     set driver [get_ports $name]
   }
-  set arrival [expr {max([get_property $driver arrival_max_rise], [get_property $driver arrival_max_fall])}]
-  set slack [get_property $driver slack_max]
+  set arrival($name) [expr {max([get_property $driver arrival_max_rise], [get_property $driver arrival_max_fall])}]
+  set slack($name) [get_property $driver slack_max]
+  set fixed($name) 1
   if {$from_port} {
-    set time $input_max
-  } elseif {![string is double -strict $slack] || abs($slack) > 1e9 || abs($arrival) > 1e9} {
-    set time $no_path
-    set arrival -
-    set slack -
+    set time($name) $input_max
+  } elseif {![string is double -strict $slack($name)] || abs($slack($name)) > 1e9 || abs($arrival($name)) > 1e9} {
+    set time($name) $no_path
   } else {
-    set shift [expr {max(0.0, min($feed / 2.0, $slack / 4.0))}]
-    set time [expr {$arrival + $slack / 2.0 + ($from_hollow - $to_hollow) * $shift}]
-    if {$to_output} {
-      set time [expr {min($time, $period - $output_max)}]
-    }
-    set time [expr {round($time)}]
+    set time($name) [expr {$arrival($name) + $slack($name) / 2.0}]
+    set fixed($name) $to_output
   }
-  set boundary($name) $time
-  puts $log "$name\t$arrival\t$slack\t$from_hollow\t$to_hollow\t$time"
+}
+
+# Margins of the two nets of a pair are relaxed toward the allowance, half from each side, but neither
+# side is left less than the guard beyond its own delay in synthesis.
+for {set round 0} {$round < 8} {incr round} {
+  dict for {pair layout} $pairs {
+    lassign $pair entry leave
+    if {$time($entry) == $no_path || $time($leave) == $no_path || ($fixed($entry) && $fixed($leave))} {
+      continue
+    }
+    set allowance [expr {[lsearch -exact $hollow_paths $layout] >= 0 ? $feed_hollow : $feed}]
+    set short [expr {$arrival($leave) - $arrival($entry) + $allowance - ($time($leave) - $time($entry))}]
+    if {$short <= 0} {
+      continue
+    }
+    set earliest [expr {min($time($entry), $arrival($entry) + $guard)}]
+    set latest [expr {max($time($leave), $arrival($leave) + $slack($leave) - $guard)}]
+    set room_entry [expr {$fixed($entry) ? 0.0 : $time($entry) - $earliest}]
+    set room_leave [expr {$fixed($leave) ? 0.0 : $latest - $time($leave)}]
+    set move_entry [expr {min($room_entry, max($short / 2.0, $short - $room_leave))}]
+    set move_leave [expr {min($room_leave, $short - $move_entry)}]
+    set time($entry) [expr {$time($entry) - $move_entry}]
+    set time($leave) [expr {$time($leave) + $move_leave}]
+  }
+}
+
+set log [open $::env(BUDGET_DIR)/nets.tsv w]
+puts $log "driver\tarrival\tslack\ttime"
+foreach name [array names driver_info] {
+  lassign $driver_info($name) from_port to_output
+  if {!$from_port && $to_output} {
+    set time($name) [expr {min($time($name), $period - $output_max)}]
+  }
+  set boundary($name) [expr {round($time($name))}]
+  puts $log "$name\t$arrival($name)\t$slack($name)\t$boundary($name)"
 }
 close $log
 
+# a register clock pin of every layout, from which its ports count at each corner
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  if {[regexp {[*?\\]} $name] || ![string match DFF* [get_property [$pin instance] ref_name]]} {
+    continue
+  }
+  set layout [owner $pin]
+  if {![info exists reference($layout)]} {
+    set reference($layout) [expr {$layout eq "" ? $name : [string range $name [string length $layout/] end]}]
+  }
+}
+
 # one file a unit: its ports by name, or by the names of the nets at a hollow unit's ports
-proc write_budgets {unit entries} {
+proc write_budgets {unit path entries} {
   set channel [open $::env(BUDGET_DIR)/$unit.sdc w]
+  if {![info exists ::reference($path)]} {
+    error "port_budgets: no register in $unit to count its ports from"
+  }
+  puts $channel [list set port_reference $::reference($path)]
   foreach {name time} $entries {
     puts $channel [list set port_budget($name) $time]
   }
@@ -223,5 +285,5 @@ foreach {unit path hollow} $::env(BUDGET_UNITS) {
       }
     }
   }
-  write_budgets $unit $entries
+  write_budgets $unit $path $entries
 }
