@@ -101,7 +101,9 @@ pnr-synth: filelist
 
 # port budgets of every unit from one flat timing run of that netlist in laypnr, at the slow corner
 PNR_BUDGETS := $(PNR_DIR)/budgets
-PNR_FEED ?= 400
+PNR_FEED ?= 250
+PNR_FEED_HOLLOW ?= 550
+PNR_GUARD ?= 160
 PNR_LEFS := $(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef \
   $(FLOW_HOME)/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram*.lef $(FLOW_HOME)/platforms/asap7/lef/fakeregfile*.lef))
@@ -110,7 +112,8 @@ pnr-budgets: pnr-synth
 	@mkdir -p $(PNR_BUDGETS)
 	@echo "pnr: port budgets, laypnr, log in $(PNR_BUDGETS)/budgets.log"
 	@start=$$(date +%s); cd $(PNR_BUDGETS) && env BUDGET_NETLIST=$(PNR_SYNTH)/$(TOP).v BUDGET_TOP=$(TOP) \
-	  BUDGET_SDC=$(CURDIR)/$(SDC) BUDGET_DIR=$(PNR_BUDGETS) BUDGET_FEED=$(PNR_FEED) "BUDGET_LEFS=$(PNR_LEFS)" \
+	  BUDGET_SDC=$(CURDIR)/$(SDC) BUDGET_DIR=$(PNR_BUDGETS) BUDGET_FEED=$(PNR_FEED) \
+	  BUDGET_FEED_HOLLOW=$(PNR_FEED_HOLLOW) BUDGET_GUARD=$(PNR_GUARD) "BUDGET_LEFS=$(PNR_LEFS)" \
 	  "BUDGET_LIBS=$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  "BUDGET_UNITS=$(foreach unit,$(PNR_UNITS),$(unit) {$($(unit)_PATH)} $(if $($(unit)_HOLLOW),1,0))" \
 	  $(LAYPNR) -exit $(CURDIR)/pnr/port_budgets.tcl > budgets.log 2>&1 \
@@ -134,7 +137,6 @@ $(PNR_RUNS): pnr-%:
 	@start=$$(date +%s); results=$(PNR_UNIT_DIR)/$*/results/asap7/$*/base; \
 	PORT_BUDGETS=$(PNR_UNIT_DIR)/$*/budgets.sdc \
 	MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_UNIT_DIR)/$* -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_ports.tcl \
 	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_UNIT_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS) \
 	  DESIGN_NAME=$$(cat $(PNR_UNIT_DIR)/$*/module) DESIGN_NICKNAME=$* SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/$*/$*.v \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(PNR_UNIT_DIR)/$*/flow.log 2>&1; \
