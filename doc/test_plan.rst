@@ -29,11 +29,10 @@ completion the host had read before the key was accepted.
 Completions must come in ring order with the command id, opcode and status that the model gives. The
 testbench records the token position of every fence and the cycle in which its completion is written. No
 result of a key ahead of a fence may be accepted in or after that cycle, in either lane. Because at most
-one fence is open, no key behind the next fence may be admitted in either lane before the open fence's
-completion write is issued or before every result ahead of the open fence has been accepted. Monitors on
-every port check the handshakes and the bursts, and every valid and ready output of the top must be low
-in every cycle held in reset. Each test ends with a probe key in each lane, whose stamp must equal the
-number of committed tokens.
+one fence is open, no key behind the next fence may be admitted in either lane before every result ahead
+of the open fence has been accepted. Monitors on every port check the handshakes and the bursts, and
+every valid and ready output of the top must be low in every cycle held in reset. Each test ends with a
+probe key in each lane, whose stamp must equal the number of committed tokens.
 
 The testbench writes zero to ``SCRUB_PERIOD`` while the tables initialize after the first reset, because
 the walk from reset would take slots that the tests of exact slot timing count. ``RegisterResetTest``,
@@ -231,6 +230,13 @@ compares IRQ_STATUS, IRQ_ENABLE, the write-error counters and capture registers,
 the two either side of a change that the model gives. A capture register is compared only while its
 IRQ_STATUS bit is set. At the end every entry of both rings in host memory must equal the last write to it
 that received a good response, with the phase that the host wrote into it where a later write failed.
+
+The host memory checks the write channel of the AXI4 master in every top-level test, counting bursts by
+address handshake and by ``wlast``. ``awvalid`` of a burst must not be high before the burst's first
+``wvalid`` has been, so the next burst's address never waits while data of the burst before it is still
+to be accepted, and ``awvalid`` and ``wvalid`` must stay high with the same payload until they are
+accepted. A test can have the host memory hold ``wready`` low for a number of cycles whenever write data
+follows a cycle without it, on top of the random ready levels.
 
 The unit testbench of the export unit plays both lanes' counter banks in Python, with hits, free read
 phases, flushes whose two lanes arrive apart, admission's gaps and the host side of the export ring. It
@@ -669,8 +675,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - ``FencePairTest``
      - completions in ring order, each FENCE or FLUSH completing only after every result ahead of it in
        both lanes, the first only after the lane 0 stall, no key of either lane at a stamp past the
-       second FENCE or FLUSH accepted before the completion write of the first is issued, and lane 1
-       admitting keys behind every write between them meanwhile
+       second FENCE or FLUSH accepted before every result ahead of the first has been accepted, and lane
+       1 admitting keys behind every write between them meanwhile
      - a flow rewrite, a FENCE, two rewrites, a second FENCE and two rewrites, then the same with a
        delete and a FLUSH of the deleted flow in place of the second FENCE, keys of every rule in every
        cycle of both lanes, lane 0 stalled for 450 cycles and lane 1 for 200 from before the commands
@@ -690,8 +696,8 @@ commits, rollbacks and pops at random rates against a list of committed masks.
    * - ``update``
      - ``FlushRateTest``
      - cycles from one applied delete to the next, in each lane, at most 10 % above LAT + 20, no key
-       behind a FLUSH admitted before the completion write of the FLUSH ahead of it is issued, flush
-       counts
+       behind a FLUSH admitted before every result ahead of the FLUSH ahead of it has been accepted,
+       flush counts
      - 32 pairs of a delete and a FLUSH of the deleted flow on exact-port rules in trees 0 and 1, keys of
        every rule in every cycle of both lanes, outputs ready, sweep stopped, the first four pairs
        left out of the rate
@@ -1002,6 +1008,14 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - TS_PRESCALE 0, then 999, 9 written below the running count, 99 written above it and a value
        30 above the count, with events placed just before and after the ticks that the rule gives
      - timestamp model (``dv/model/stats.py``) from every TS_PRESCALE write the testbench makes
+   * - ``stats_top``
+     - ``SweepRestartTest``
+     - the running pass ending after the flow being read when zero is written to SWEEP_PERIOD, the next
+       pass starting at flow 0 and going up only after the nonzero write, the counter invariant
+     - 64 flows with one exact rule each in two trees, keys in every cycle of both lanes, TOKEN_SHARE and
+       MAINT_SHARE at their reset values, SWEEP_PERIOD 1, zero written at the record of flow 24 and 1
+       written again 300 cycles and then 4 cycles after the zero is accepted
+     - statistics model, Flow statistics and export section of the specification
    * - ``overflow_top``
      - ``OverflowBackToBackTest``
      - every key of both lanes, no key inside a batch, LANE_TOKENS, lane 0 leading by the mask FIFO depth
@@ -1220,6 +1234,15 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - write responses 300 cycles after their data, eight single NOPs on the first and second passes of
        the completion ring and five records on the first and second passes of the export ring, four of
        the NOPs' completions and two of the records failed
+     - model
+   * - ``write_errors``
+     - ``WriteChannelOrderTest``
+     - the write channel rules of the host memory on every burst, each completion, the read data of
+       every table, the two bursts of each overflow read, and records, counts and registers as in
+       ``CompletionWriteErrorTest``
+     - a host memory holding WREADY low for five cycles whenever write data follows a cycle without it,
+       AWREADY high: 40 NOPs back to back, 24 reads with 12 of overflow entries among NOPs, then the
+       sweep under keys at 0.5 with NOPs, rewrites and reads and WREADY 70 % on top
      - model
    * - ``soak``
      - ``RandomSoakTest``
@@ -1901,6 +1924,34 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - a record's packet or byte sum past its field stops at the largest value and sets the error
      - bank rows whose packet sum passes 2^32 − 1 or whose byte sum passes 2^64 − 1, and a small flow
      - record rules of the interface specification
+   * - ``export``
+     - ``sweep_stop_ends_pass_at_flow_read``
+     - the zero held until the pass ends, the flow being read finished with its record, no later flow
+       read and the next pass started at flow 0
+     - ``SWEEP_PERIOD`` written 0 and back to 1 within four cycles while a flow's reads wait for slow
+       gaps under saturated hits
+     - bank model of the testbench
+   * - ``export``
+     - ``sweep_stop_while_ring_full``
+     - the pass ended with no flow being read, the held records written once the host consumes and flow
+       0 read next
+     - the same writes while the sweep waits on a full ring
+     - bank model of the testbench
+   * - ``export``
+     - ``period_lowered_to_one_starts_pass``
+     - the next pass requesting flow 0 within three cycles of the write
+     - ``SWEEP_PERIOD`` 100,000 through a pass, then 1 once the pass has ended
+     - sweep rules of the interface specification
+   * - ``export``
+     - ``period_lowered_below_elapsed_starts_pass``
+     - the same
+     - ``SWEEP_PERIOD`` 100,000 through a pass, then half the cycles since that pass started
+     - sweep rules of the interface specification
+   * - ``export``
+     - ``period_raised_during_pass_delays_next``
+     - passes starting 8,000 to 8,003 cycles apart
+     - ``SWEEP_PERIOD`` raised from 64 to 8,000 early in a pass of about 2,600 cycles
+     - sweep rules of the interface specification
    * - ``axi_wr_arb``
      - ``bursts_leave_whole_in_address_order``
      - every burst leaving whole, the data following the addresses, every response returning to its
@@ -2488,7 +2539,7 @@ overflow entry marked bad plants it through the unit testbench.
 A table read can be told apart by lane only where the two lanes' copies differ (``ReadLaneTest``).
 Counter reads are checked as the sum of both banks, because the split between the banks follows cycle
 parity. Their last-hit times are checked against a window of the lane latency after the last hit
-(``CounterReadTimeTest``), because the specification gives no exact cycle.
+(``CounterReadTimeTest``) rather than against the exact cycle that the specification gives.
 
 Counter wrap, the saturation of the flow counters, ``ELOG_COUNT`` and the dropped count of the error
 log are reached by planting values near their limits through the memory models and the counter
