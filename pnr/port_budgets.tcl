@@ -149,8 +149,8 @@ repair_design -pre_placement
 # Every net across a unit boundary gets one boundary time t, first its latest arrival plus half its
 # slack. A path that passes through a layout then moves the time of the net it enters by earlier and
 # that of the net it leaves by later until the layout has its delay in synthesis plus the feed-through
-# allowance (more for a hollow layout, whose die is sized for its pins), since it would otherwise get no
-# more than that delay. The driving unit gets output_max
+# allowance (more for the lane's own logic, whose die is sized for its pins), since it would otherwise
+# get no more than that delay. The driving unit gets output_max
 # period - t and every receiving unit input_max t, so each boundary sums to the period. A net between
 # a unit and the block's ports keeps the block's own port delays.
 set input_max 350
@@ -183,7 +183,7 @@ for {set round 0} {$round < 8} {incr round} {
     if {$time($entry) == $no_path || $time($leave) == $no_path || ($fixed($entry) && $fixed($leave))} {
       continue
     }
-    set allowance [expr {[lsearch -exact $hollow_paths $layout] >= 0 ? $feed_hollow : $feed}]
+    set allowance [expr {$layout ne "" && [lsearch -exact $hollow_paths $layout] >= 0 ? $feed_hollow : $feed}]
     set short [expr {$arrival($leave) - $arrival($entry) + $allowance - ($time($leave) - $time($entry))}]
     if {$short <= 0} {
       continue
