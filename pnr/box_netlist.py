@@ -187,16 +187,22 @@ def extract(cells, prefix, output_name):
         outputs[int(match.group(2))] = best[0]
     if not outputs or sorted(outputs) != list(range(len(outputs))):
         raise NetlistError(f"the flip-flops {prefix}.{output_name}[i] are missing or not numbered from 0")
-    # the clock tree may split the flip-flops over several leaf nets, each a chain of buffers from one root
+    # the clock tree may split the flip-flops over several leaf nets, each a chain of buffers or of
+    # inverter pairs from one root
     def clock_root(net):
+        inverted = False
         while net in driver:
             _, _, cell, _, pins = cells[driver[net]]
-            if len(pins) != 2 or not re.match(r"^(BUF|HB)", cell):
+            if len(pins) != 2 or not re.match(r"^(BUF|HB|INV|CKINV)", cell):
                 break
+            inverted ^= "INV" in cell
             net = next(value for pin, value in pins.items() if pin not in OUTPUT_PINS)
-        return net
+        return net, inverted
 
     roots = {clock_root(net) for net in clocks}
+    if any(inverted for _, inverted in roots):
+        raise NetlistError(f"the flip-flops of {prefix} take an inverted clock")
+    roots = {net for net, _ in roots}
     if len(roots) != 1 or len(clears) != 1:
         raise NetlistError(f"the flip-flops of {prefix} take {len(roots)} clock roots and {len(clears)} clear nets, "
                            "not one each")
