@@ -2604,6 +2604,14 @@ for run time.
      - 25.5 minutes (1,525 s in make)
      - 198, 17, 393, 3,788, 1,011, 2,550
      - 7,960
+   * - ``.ci/run`` held to two cores, clean clone, empty ``HOME``, with the mended arbiter and sweep
+     - 30.4 minutes (1,821 s in make)
+     - 110, 9, 237, 1,636, 540, 877
+     - 3,409
+   * - ``.ci/run`` on eight cores, clean clone, empty ``HOME``, with the mended arbiter and sweep
+     - 11.1 minutes (663 s in make)
+     - 115, 8, 244, 1,699, 598, 1,224
+     - 3,888
 
 Both runs passed, on the tree of commit ``b848fa2`` (two cores) and ``4cdc13a`` (eight cores), which
 differ in documents only. In the two-core run, ``make test`` spent 790 s of CPU on the reduced top's
@@ -2630,3 +2638,11 @@ the eight-core run, its CPU is close to the two-core run's. Against the third ru
 4,633 s of CPU in place of 6,433 s and the reduced top's Verilator build 719 s in place of 1,151 s on the
 same tree, so the third run's excess came from the layouts and gate-level runs beside it. The two-core
 run leaves about 18 minutes, or some 2,000 s of CPU, for later suites.
+
+The two newest runs were made on the tree of commit ``ed46487``, which mends the write arbiter and the
+export sweep and adds their tests, from clean clones with an empty ``HOME``: the eight-core run while unit
+layouts ran beside it, then the two-core run while equivalence checks, the gate-level runs and a run of
+``make release-top`` used the other six cores. Both passed with 284 tests, 97.2 % of lines and 99.5 % of
+branches, 278 of 278 bins, 27 proof and cover runs, 58 mutant rows killed and 8 proved or waived. They
+were made on another machine than the earlier runs, on which the same targets took about half the CPU,
+so their figures are not comparable with the rows above.
