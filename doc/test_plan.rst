@@ -2643,6 +2643,6 @@ The two newest runs were made on the tree of commit ``ed46487``, which mends the
 export sweep and adds their tests, from clean clones with an empty ``HOME``: the eight-core run while unit
 layouts ran beside it, then the two-core run while equivalence checks, the gate-level runs and a run of
 ``make release-top`` used the other six cores. Both passed with 284 tests, 97.2 % of lines and 99.5 % of
-branches, 278 of 278 bins, 27 proof and cover runs, 58 mutant rows killed and 8 proved or waived. They
-were made on another machine than the earlier runs, on which the same targets took about half the CPU,
-so their figures are not comparable with the rows above.
+branches, 278 of 278 bins, 27 proof and cover runs, 58 mutant rows killed and 8 proved or waived. The
+same targets took about half the CPU of the earlier runs, and no change to the builds or suites explains
+it, so the machine is taken to differ and the figures are not compared with the rows above.

@@ -141,7 +141,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, the 14 new layouts on the RTL with key profiles | yes | `make pnr-equiv` |
 | Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of release 1.1 | yes | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of release 1.1 | yes | `make gls` (`gls-table1`) |
-| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 11.1 minutes (663 s in make), 3,888 s of CPU (test 1,699, mutants 1,224, coverage 598, formal 244, lint 115, elab 8), layouts on the same cores; the same suites took about half the CPU of the earlier runs on another machine | yes | `.ci/run` |
+| CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 11.1 minutes (663 s in make), 3,888 s of CPU (test 1,699, mutants 1,224, coverage 598, formal 244, lint 115, elab 8), layouts on the same cores; about half the CPU of the release 1.1 runs, which no change to the builds explains | yes | `.ci/run` |
 | The same held to two cores | under 90 minutes | 30.4 minutes (1,821 s in make), 3,409 s of CPU (test 1,636, mutants 877, coverage 540, formal 237, lint 110, elab 9), other jobs on the machine's other six cores | yes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
