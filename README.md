@@ -136,21 +136,24 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Murphi protocol models | pass | all three pass | yes | `make model` |
 | Full-size builds of 65,536 megaflows: single-tagged L2 (VID and MACs exact, priority open), tunnel outer, mixed | one entry per L2 and tunnel megaflow, fit the eight live trees and the overflow table | 65,536 entries for 65,536 L2 and for 65,536 tunnel megaflows, 66,908 for the mixed set, all in the live trees, answers as the model's | yes | `make builder-full` |
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +83 ps by the synthesis estimate, 2,908,984 cells | yes | `make synth` |
-| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | +0.3 ps by the synthesis estimate, 823,472 cells, latest path in the statistics unit; the leaf stage's worst path +29 ps | yes | `make pnr` (synthesis step) |
-| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | all 18 unit layouts met, worst setup +27.2 ps (the lane's own logic), worst hold +9.8 ps; 14 units laid out again on the RTL with key profiles, and 4 whose netlists did not change kept | yes | `make pnr` |
-| Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, the 14 new layouts on the RTL with key profiles | yes | `make pnr-equiv` |
-| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of release 1.1 | yes | `make gls` (`gls-reset`) |
-| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of release 1.1 | yes | `make gls` (`gls-table1`) |
+| Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | 0 ps to spare by the synthesis estimate, 823,652 cells, RTL of commit ed46487 | yes | `make pnr` (synthesis step) |
+| Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 16 of 18 unit layouts met, with port budgets that sum to the period at every boundary between units; `cmd_parse` misses setup by 110.4 ps at WC and 26.8 ps at BC, and `admit` by 90.8 ps and 33.8 ps, each on a path from an input to an output; every net routed, no router DRC violation, hold met with +7.1 ps or more; RTL of commit ed46487 | no | `make pnr` |
+| Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, each unit's own target run alone, RTL of commit ed46487 | yes | `make pnr-equiv` |
+| Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of commit ed46487 | yes | `make gls` (`gls-reset`) |
+| `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of commit ed46487 | yes | `make gls` (`gls-table1`) |
 | CI run on a clean clone with an empty `HOME`, eight cores | about half an hour | 11.1 minutes (663 s in make), 3,888 s of CPU (test 1,699, mutants 1,224, coverage 598, formal 244, lint 115, elab 8), layouts on the same cores; about half the CPU of the release 1.1 runs, which no change to the builds explains | yes | `.ci/run` |
 | The same held to two cores | under 90 minutes | 30.4 minutes (1,821 s in make), 3,409 s of CPU (test 1,636, mutants 877, coverage 540, formal 237, lint 110, elab 9), other jobs on the machine's other six cores | yes | `taskset -c 0,1 .ci/run` |
 
 ## Known issues
 
-- The reduced top's synthesis estimate meets the clock with only 0.3 ps to spare, because synthesis
-  gives spare time back for area up to the clock, and the lane's own layout meets setup by 27.2 ps
-  (`tools/README.rst`, Synthesis and Layout).
-- Unit layouts time a path between units in two parts against the SDC's port budgets, not end to end,
-  and the lane's own logic carries some 62,000 timing repair buffers (`tools/README.rst`, Layout).
+- The layouts of `cmd_parse` and `admit` miss setup at both corners (-110.4 ps and -90.8 ps at WC), on
+  the token FIFO's room into the parser's push and the scrubber's request into admission's token pop.
+  Both are paths from an input to an output inside chains that cross about five layouts, and each layout
+  charges the setup uncertainty on its own side of a boundary. A trial that charged it once per path
+  brought them to -46.7 ps and -42.6 ps at WC and left two router DRC faults in `cmd_fetch`. A register
+  on either side of those two interfaces would remove the misses (`tools/README.rst`, Port budgets).
+- The reduced top's synthesis estimate meets the clock with no time to spare, because synthesis gives
+  spare time back for area up to the clock (`tools/README.rst`, Synthesis).
 - The routed top is proved after two equal inverters that the router's resizer cloned behind one reset
   copy are merged, and with the synchronizer's flip-flops taken from the root of their clock tree
   (`tools/README.rst`, Layout equivalence).
@@ -174,8 +177,6 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 - Mutant M38 is waived (`dv/mutants/waivers.tsv`). M64 and M65 were proved from a free power-up state,
   and M65 also from reset. M64 from reset found no difference and no verdict in 1,200 s
   (`tools/README.rst`, Mutant equivalence).
-- The lane's equivalence proof took 1,749 s of its budget of 1,800 s, so a slower machine may end it
-  without a verdict (`tools/README.rst`, Layout equivalence).
 - The profile compare of an overflow entry and the select of dimension 13 have no mutant row of their
   own, because the draw took the overflow line with another operator and no operator applies to the
   select. Proofs and unit tests cover both (`doc/test_plan.rst`, Mutation testing).
