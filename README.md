@@ -135,7 +135,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | One-line faults | each killed or proved equivalent, at most two waived | 66 rows: 58 killed, 7 proved equivalent, M38 waived | yes | `make mutants` |
 | Murphi protocol models | pass | all three pass | yes | `make model` |
 | Full-size builds of 65,536 megaflows: single-tagged L2 (VID and MACs exact, priority open), tunnel outer, mixed | one entry per L2 and tunnel megaflow, fit the eight live trees and the overflow table | 65,536 entries for 65,536 L2 and for 65,536 tunnel megaflows, 66,908 for the mixed set, all in the live trees, answers as the model's | yes | `make builder-full` |
-| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +83 ps by the synthesis estimate, 2,908,984 cells | yes | `make synth` |
+| Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +62 ps by the synthesis estimate, 2,906,189 cells, RTL of commit ed46487 with the port budgets' SDC | yes | `make synth` |
 | Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | 0 ps to spare by the synthesis estimate, 823,652 cells, RTL of commit ed46487 | yes | `make pnr` (synthesis step) |
 | Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 16 of 18 unit layouts met, with port budgets that sum to the period at every boundary between units; `cmd_parse` misses setup by 110.4 ps at WC and 26.8 ps at BC, and `admit` by 90.8 ps and 33.8 ps, each on a path from an input to an output; every net routed, no router DRC violation, hold met with +7.1 ps or more; RTL of commit ed46487 | no | `make pnr` |
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, each unit's own target run alone, RTL of commit ed46487 | yes | `make pnr-equiv` |
