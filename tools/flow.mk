@@ -245,3 +245,41 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 	exit $$status
 
 .PHONY: pnr-equiv $(PNR_EQUIV_RUNS)
+
+# one timing run of the reduced top assembled from the routed units of make pnr, in laypnr at every corner of
+# pnr/config.mk. PNR_UNIT_DIR and PNR_SYNTH may name another build folder, which is only read, and
+# PNR_STA_SDC the SDC that the units were laid out with.
+PNR_STA_DIR := $(PNR_DIR)/sta
+PNR_STA_SDC ?= $(SDC)
+PNR_STA_WIRE_LOAD ?= 10
+PNR_STA_PARASITICS ?= 1
+PNR_STA_THREADS ?= 2
+
+pnr-sta:
+	@[ -f $(PNR_SYNTH)/$(TOP).v ] || { echo "pnr-sta: $(PNR_SYNTH)/$(TOP).v is missing, run make pnr-synth first"; exit 1; }
+	@[ -n "$(LAYPNR)" ] && [ -x "$(LAYPNR)" ] || { echo "pnr-sta: laypnr is not on the PATH"; exit 1; }
+	@rm -rf $(PNR_STA_DIR) && mkdir -p $(PNR_STA_DIR)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  sdc=$(PNR_UNIT_DIR)/$$unit/results/asap7/$$unit/base/1_2_yosys.sdc; \
+	  if [ -f $$sdc ] && ! cmp -s $$sdc $(PNR_STA_SDC); then \
+	    echo "pnr-sta: $$unit was laid out with another SDC than $(PNR_STA_SDC)"; status=1; fi; \
+	done; exit $$status
+	@echo "pnr-sta: the reduced top from the layouts in $(PNR_UNIT_DIR), nets between units with $(PNR_STA_WIRE_LOAD) fF"
+	@start=$$(date +%s); $(PYTHON) pnr/assemble_netlist.py $(PNR_SYNTH)/$(TOP).v $(TOP) $(PNR_UNIT_DIR) $(PNR_STA_DIR) \
+	  $(foreach unit,$(PNR_UNITS),'$(unit)=$($(unit)_PATH)') --hollow $(foreach unit,$(PNR_UNITS),$(if $($(unit)_HOLLOW),$(unit))) \
+	  --wire-cap $(PNR_STA_WIRE_LOAD) $(if $(filter 0,$(PNR_STA_PARASITICS)),--no-parasitics); status=$$?; \
+	echo "pnr-sta: assembly took $$(( $$(date +%s) - start )) s"; exit $$status
+	@MAKEFLAGS= $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_STA_DIR) print-CORNERS print-WC_LIB_FILES print-BC_LIB_FILES \
+	  | sed -n 's/^\([A-Z_]*\): \(.*\)$$/export \1="\2"/p' > $(PNR_STA_DIR)/libraries.sh
+	@[ $$(wc -l < $(PNR_STA_DIR)/libraries.sh) = 3 ] || { echo "pnr-sta: no corners or libraries from $(PNR_CONFIG)"; exit 1; }
+	@echo "pnr-sta: laypnr, log in $(PNR_STA_DIR)/timing.log, reports in $(PNR_STA_DIR)/reports"
+	@. $(PNR_STA_DIR)/libraries.sh && ASSEMBLY_DIR=$(PNR_STA_DIR) REPORTS_DIR=$(PNR_STA_DIR)/reports \
+	  ASSEMBLY_PARASITICS=$(PNR_STA_PARASITICS) DESIGN_NAME=$(TOP) SDC_FILE=$(abspath $(PNR_STA_SDC)) \
+	  /usr/bin/time -f "pnr-sta: timing took %e s, %M kB at its peak" -o $(PNR_STA_DIR)/time.txt \
+	  $(LAYPNR) -threads $(PNR_STA_THREADS) -no_init -exit pnr/assembled_timing.tcl > $(PNR_STA_DIR)/timing.log 2>&1; \
+	status=$$?; cat $(PNR_STA_DIR)/reports/summary.txt 2>/dev/null || tail -20 $(PNR_STA_DIR)/timing.log; \
+	tail -1 $(PNR_STA_DIR)/time.txt; \
+	[ $$status -eq 0 ] && echo "pnr-sta: no negative slack" || { echo "pnr-sta: failed (laypnr exit $$status)"; exit 1; }
+
+.PHONY: pnr-sta
