@@ -273,13 +273,16 @@ pnr-sta:
 	  FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(PNR_STA_DIR) print-CORNERS print-WC_LIB_FILES print-BC_LIB_FILES \
 	  | sed -n 's/^\([A-Z_]*\): \(.*\)$$/export \1="\2"/p' > $(PNR_STA_DIR)/libraries.sh
 	@[ $$(wc -l < $(PNR_STA_DIR)/libraries.sh) = 3 ] || { echo "pnr-sta: no corners or libraries from $(PNR_CONFIG)"; exit 1; }
-	@echo "pnr-sta: laypnr, log in $(PNR_STA_DIR)/timing.log, reports in $(PNR_STA_DIR)/reports"
-	@. $(PNR_STA_DIR)/libraries.sh && ASSEMBLY_DIR=$(PNR_STA_DIR) REPORTS_DIR=$(PNR_STA_DIR)/reports \
+	@echo "pnr-sta: laypnr, one corner at a time, logs and reports in $(PNR_STA_DIR)"
+	@. $(PNR_STA_DIR)/libraries.sh && status=0; for corner in $$CORNERS; do \
+	  CORNER=$$corner ASSEMBLY_DIR=$(PNR_STA_DIR) REPORTS_DIR=$(PNR_STA_DIR)/reports \
 	  ASSEMBLY_PARASITICS=$(PNR_STA_PARASITICS) DESIGN_NAME=$(TOP) SDC_FILE=$(abspath $(PNR_STA_SDC)) \
-	  /usr/bin/time -f "pnr-sta: timing took %e s, %M kB at its peak" -o $(PNR_STA_DIR)/time.txt \
-	  $(LAYPNR) -threads $(PNR_STA_THREADS) -no_init -exit pnr/assembled_timing.tcl > $(PNR_STA_DIR)/timing.log 2>&1; \
-	status=$$?; cat $(PNR_STA_DIR)/reports/summary.txt 2>/dev/null || tail -20 $(PNR_STA_DIR)/timing.log; \
-	tail -1 $(PNR_STA_DIR)/time.txt; \
-	[ $$status -eq 0 ] && echo "pnr-sta: no negative slack" || { echo "pnr-sta: failed (laypnr exit $$status)"; exit 1; }
+	  /usr/bin/time -f "pnr-sta: $$corner took %e s (%U s of CPU), %M kB at its peak" -o $(PNR_STA_DIR)/time_$$corner.txt \
+	  $(LAYPNR) -threads $(PNR_STA_THREADS) -no_init -exit pnr/assembled_timing.tcl > $(PNR_STA_DIR)/timing_$$corner.log 2>&1; \
+	  result=$$?; cat $(PNR_STA_DIR)/reports/summary_$$corner.txt 2>/dev/null || tail -20 $(PNR_STA_DIR)/timing_$$corner.log; \
+	  grep -m 3 '^Error' $(PNR_STA_DIR)/timing_$$corner.log; tail -1 $(PNR_STA_DIR)/time_$$corner.txt; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
+	[ $$status -eq 0 ] && echo "pnr-sta: no negative slack" || { echo "pnr-sta: failed"; exit 1; }
 
 .PHONY: pnr-sta
