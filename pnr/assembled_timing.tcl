@@ -29,8 +29,17 @@ if { ![link_design $::env(DESIGN_NAME)] } {
   exit 1
 }
 read_sdc $::env(SDC_FILE)
-set_propagated_clock [all_clocks]
 set sta_recovery_removal_checks_enabled 1
+
+# no tree joins the units, so every unit's clk pin takes the edge of the clock port and the units' own
+# insertion delays differ in full. The ideal model puts the edge at every register, as the port budgets assume
+set clock_model $::env(ASSEMBLY_CLOCK)
+if { $clock_model eq "propagated" } {
+  set_propagated_clock [all_clocks]
+} elseif { $clock_model ne "ideal" } {
+  puts "assembled timing: no clock model $clock_model"
+  exit 1
+}
 
 # unit instances, their parasitics and the wires between them
 set leaf_of {}
@@ -60,6 +69,7 @@ foreach line [lines $reports/annotation_$corner.txt] {
     incr unannotated $count
   }
 }
+note "$corner clock: $clock_model"
 if { $parasitics && $unannotated } {
   note "$corner parasitics: $unannotated drivers without parasitics, see annotation_$corner.txt"
   set failed 1
