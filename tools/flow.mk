@@ -248,8 +248,10 @@ $(PNR_EQUIV_RUNS): pnr-equiv-%:
 
 # one timing run of the reduced top assembled from the routed units of make pnr, in laypnr at every corner of
 # pnr/config.mk. PNR_UNIT_DIR and PNR_SYNTH may name another build folder, which is only read, and
-# PNR_STA_SDC the SDC that the units were laid out with.
-PNR_STA_DIR := $(PNR_DIR)/sta
+# PNR_STA_SDC the SDC that the units were laid out with. PNR_STA_CLOCK=ideal puts the clock edge at every
+# register in place of the units' own trees.
+PNR_STA_CLOCK ?= propagated
+PNR_STA_DIR := $(PNR_DIR)/sta_$(PNR_STA_CLOCK)
 PNR_STA_SDC ?= $(SDC)
 PNR_STA_WIRE_LOAD ?= 10
 PNR_STA_PARASITICS ?= 1
@@ -276,7 +278,7 @@ pnr-sta:
 	@echo "pnr-sta: laypnr, one corner at a time, logs and reports in $(PNR_STA_DIR)"
 	@. $(PNR_STA_DIR)/libraries.sh && status=0; for corner in $$CORNERS; do \
 	  CORNER=$$corner ASSEMBLY_DIR=$(PNR_STA_DIR) REPORTS_DIR=$(PNR_STA_DIR)/reports \
-	  ASSEMBLY_PARASITICS=$(PNR_STA_PARASITICS) DESIGN_NAME=$(TOP) SDC_FILE=$(abspath $(PNR_STA_SDC)) \
+	  ASSEMBLY_PARASITICS=$(PNR_STA_PARASITICS) ASSEMBLY_CLOCK=$(PNR_STA_CLOCK) DESIGN_NAME=$(TOP) SDC_FILE=$(abspath $(PNR_STA_SDC)) \
 	  /usr/bin/time -f "pnr-sta: $$corner took %e s (%U s of CPU), %M kB at its peak" -o $(PNR_STA_DIR)/time_$$corner.txt \
 	  $(LAYPNR) -threads $(PNR_STA_THREADS) -no_init -exit pnr/assembled_timing.tcl > $(PNR_STA_DIR)/timing_$$corner.log 2>&1; \
 	  result=$$?; cat $(PNR_STA_DIR)/reports/summary_$$corner.txt 2>/dev/null || tail -20 $(PNR_STA_DIR)/timing_$$corner.log; \
