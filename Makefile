@@ -50,7 +50,7 @@ SLANG_WAIVERS := rtl/ery_pce.slang
 .PHONY: help lint elab test mutants model builder-full synth clean filelist
 
 help:
-	@echo "targets: lint elab test coverage formal mutants release-top model builder-full synth pnr pnr-equiv gls clean"
+	@echo "targets: lint elab test coverage formal mutants release-top model builder-full synth pnr pnr-equiv pnr-sta gls clean"
 	@echo "variables: SIM (the simulator for test), SEED, TESTS (a subset of the suites)"
 
 # synthesis, elaboration checks and the default simulator

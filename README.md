@@ -87,7 +87,8 @@ Murphi protocol models, `make builder-full` builds three sets of 65,536 megaflow
 tree builder alone (about five minutes) and `make synth` synthesizes the full-size top. `make pnr` lays out the reduced
 top unit by unit (the units of `pnr/units.mk`) from one `pnr/config.mk` and one `syn/ery_pce.sdc`, as
 described in `tools/README.rst` under Layout. `make pnr-equiv` proves each routed netlist equal to its
-RTL, and `make gls` runs one top-level test and a reset check on the synthesized netlist from X.
+RTL, `make pnr-sta` times the reduced top assembled from the routed units at both corners, and `make gls`
+runs one top-level test and a reset check on the synthesized netlist from X.
 
 ## Configurations
 
