@@ -62,18 +62,28 @@ if { $parasitics } {
 }
 
 set summary [open $reports/summary_$corner.txt w]
-report_parasitic_annotation > $reports/annotation_$corner.txt
+note "$corner clock: $clock_model"
+
+# a driver whose net has no load gets no parasitics, which times nothing
+report_parasitic_annotation -report_unannotated > $reports/annotation_$corner.txt
 set unannotated 0
+set unloaded 0
 foreach line [lines $reports/annotation_$corner.txt] {
-  if { [regexp {Found (\d+) (partially )?unannotated drivers} $line -> count] } {
-    incr unannotated $count
+  if { $parasitics && [regexp {^\s+(\S+)$} $line -> name] } {
+    set pin [get_pins -quiet $name]
+    if { $pin ne "" && [llength [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin]]] < 2 } {
+      incr unloaded
+    } else {
+      incr unannotated
+    }
   }
 }
-note "$corner clock: $clock_model"
 if { $parasitics && $unannotated } {
-  note "$corner parasitics: $unannotated drivers without parasitics, see annotation_$corner.txt"
+  note "$corner parasitics: $unannotated drivers with loads and without parasitics, see annotation_$corner.txt"
   set failed 1
-} elseif { !$parasitics } {
+} elseif { $parasitics } {
+  note "$corner parasitics: every driver with a load annotated, $unloaded drivers without a load"
+} else {
   note "$corner parasitics: none read, every wire ideal"
 }
 
