@@ -145,7 +145,7 @@ file delete $paths
 foreach kind $kinds {
   lassign $kind check delay group
   set groups [expr { $group eq "data" ? $data_groups : [list $group] }]
-  set found [ends $delay $groups -through $boundary -group_path_count 200]
+  set found [ends $delay $groups -through $boundary -group_path_count 5000]
   foreach where {units ports} {
     set listed($where) {}
   }
