@@ -139,7 +139,7 @@ Simulation and `make pnr` use the reduced size. The `top_full`, `stats_full`, `o
 | Synthesis, full-size top, slow corner, 575 MHz | no negative slack | +62 ps by the synthesis estimate, 2,906,189 cells, RTL of commit ed46487 with the port budgets' SDC | yes | `make synth` |
 | Synthesis, reduced top with units kept apart, slow corner, 575 MHz | no negative slack | 0 ps to spare by the synthesis estimate, 823,652 cells, RTL of commit ed46487 | yes | `make pnr` (synthesis step) |
 | Layout, reduced top unit by unit, WC and BC, 575 MHz | every net routed, no router DRC violation, no negative setup or hold slack | 16 of 18 unit layouts met, with port budgets that sum to the period at every boundary between units; `cmd_parse` misses setup by 110.4 ps at WC and 26.8 ps at BC, and `admit` by 90.8 ps and 33.8 ps, each on a path from an input to an output; every net routed, no router DRC violation, hold met with +7.1 ps or more; RTL of commit ed46487 | no | `make pnr` |
-| Reduced top assembled from the routed units, paths between units and every reset copy, WC and BC, 575 MHz | no negative setup, hold, recovery or removal slack | setup and recovery met (worst +173.2 ps setup at WC); hold misses by 118.8 ps at WC (2,222 endpoints) and 108.6 ps at BC (3,012), removal by 102.0 ps at WC (1,170) and 101.6 ps at BC (4,384), from the skew between the units' own clock trees with no top-level tree to balance them; with the clock edge at every register, as the port budgets assume, no negative slack | no | `make pnr-sta` |
+| Reduced top assembled from the routed units, paths between units and every reset copy, WC and BC, 575 MHz | no negative setup, hold, recovery or removal slack | setup and recovery met (worst +173.2 ps setup at WC); hold misses by 118.8 ps at WC (2,222 endpoints) and 108.6 ps at BC (3,012), removal by 102.0 ps at WC (1,170) and 101.6 ps at BC (4,384), and hold from the block's inputs into `cmd_fetch` by 77.4 ps at WC (271), from the skew between the units' own clock trees with no top-level tree to balance them; with the clock edge at every register, as the port budgets assume, no negative slack | no | `make pnr-sta` |
 | Routed netlists against the RTL | every unit proved equal | all 18 units proved from reset, each unit's own target run alone, RTL of commit ed46487 | yes | `make pnr-equiv` |
 | Control outputs after reset from unknown values, synthesized reduced top | known in every cycle | known in each of 4,000 cycles, RTL of commit ed46487 | yes | `make gls` (`gls-reset`) |
 | `Table1Test` on the synthesized reduced top | passes | passes from unknown values, 512 results in 1,689 cycles as on the RTL, RTL of commit ed46487 | yes | `make gls` (`gls-table1`) |
