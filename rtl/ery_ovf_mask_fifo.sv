@@ -37,7 +37,9 @@ module ery_ovf_mask_fifo #(
   logic [COUNT_W-1:0] committed_q;
   logic [COUNT_W-1:0] unread_q;
   logic [COUNT_W-1:0] newly_committed;
-  logic [COUNT_W-1:0] used;
+  logic [COUNT_W-1:0] used_q;
+  logic [COUNT_W-1:0] used_next;
+  logic               room_q;
 
   logic               read;
   logic               read_busy_q;
@@ -49,8 +51,8 @@ module ery_ovf_mask_fifo #(
   logic [ MASK_W-1:0] skid_q;
 
   // space and commit
-  assign used = committed_q + pending_q;
-  assign push_ready = (used != COUNT_FULL);
+  // room is a register, so the parser's push does not wait for an add and compare in every lane
+  assign push_ready = room_q;
   assign push = push_valid && push_ready;
   assign write_ptr_pushed = push ? next_addr(write_ptr_q) : write_ptr_q;
   assign newly_committed = commit ? pending_q + COUNT_W'(push) : '0;
@@ -68,6 +70,21 @@ module ery_ovf_mask_fifo #(
       end
       pending_q   <= (commit || rollback) ? '0 : pending_q + COUNT_W'(push);
       committed_q <= committed_q + newly_committed - COUNT_W'(pop);
+    end
+  end
+
+  // occupancy, committed and pending, after this cycle
+  // a rollback takes no push and leaves only the committed entries
+  assign used_next = rollback ? committed_q - COUNT_W'(pop)
+      : used_q + COUNT_W'(push) - COUNT_W'(pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      room_q <= 1'b1;
+    end else begin
+      used_q <= used_next;
+      room_q <= (used_next != COUNT_FULL);
     end
   end
 
@@ -143,6 +160,10 @@ module ery_ovf_mask_fifo #(
   pop_only_committed :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid_q);
 
+  occupancy_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_q == committed_q + pending_q && push_ready == (used_q != COUNT_FULL));
+
   commit_or_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) !(commit && rollback));
 
@@ -158,7 +179,7 @@ module ery_ovf_mask_fifo #(
 
   occupancy_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      used <= COUNT_FULL && unread_q <= committed_q);
+      used_q <= COUNT_FULL && unread_q <= committed_q);
 
   head_is_committed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -387,6 +387,10 @@ module ery_token_fifo_props #(
             fetch_ptr + unread_dut
         ) == commit_ptr && pending_dut + committed_dut <= DEPTH);
 
+        room_counted :
+        assert (32'(g_lane[lane].u_tokens.used_q) == pending_dut + committed_dut
+            && g_lane[lane].u_tokens.room_q == (pending_dut + committed_dut != DEPTH));
+
         output_stage :
         assert (out_count <= 2 && (!g_lane[lane].u_tokens.skid_valid_q
             || (head_valid[lane] && !g_lane[lane].u_tokens.read_busy_q)));
