@@ -216,17 +216,20 @@ pending group, whose eight slot bits move into a drain register, and the next gr
 in which the last event of the previous one leaves.
 
 The scrubber (``ery_scrub``, one per lane) paces its walk with ``SCRUB_PERIOD``, asks admission for a
-free slot and marks the request overdue after another period. The merger's correctable lookup events
-also reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read,
-also in place of a walk read that still waits for its slot, without moving the walk, so that an upset in a root or an upper level fails the lane's keys only for
-about two maintenance waits and a lane trip. When its read reaches the end of the lane with
-a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a scrub write
-slot, which is always overdue. From the cycle after the scrub read leaves admission until the cycle in
-which the scrub write would leave it, every writing token on the lane's slot output is compared with the
-row index, and a match drops the correction. The comparison in the last cycle acts on the request
-itself, so a token on the slot output in the same cycle as the grant decision cancels it. The scrub
-write carries the token layout and is written by the stages exactly as a node or rule-slot token, but it
-is not counted, stamped or sent to the command processor.
+free slot and marks the request overdue after another period. The merger's correctable lookup events also
+reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read, also in
+place of a walk read that still waits for its slot, without moving the walk, so that an upset in a root
+or an upper level fails the lane's keys only for about two maintenance waits and a lane trip. When its
+read reaches the end of the lane with a correctable row, the scrubber decodes and re-encodes it over two
+cycles and asks for a scrub write slot, which is always overdue. From the cycle after the scrub read
+leaves admission until the cycle in which the scrub write would leave it, every writing token on the
+lane's slot output is compared with the row index, and a match drops the correction. In the last cycle
+admission makes the same comparison itself, between the token on its slot output and the row of the write
+request, and does not grant a request that it matches. The scrubber sees the same match in that cycle and
+drops the correction from the next cycle on. The write request therefore reaches admission from the
+scrubber's registers, and no path runs from admission's slot output through the scrubber's compare back
+into admission's token pop. The scrub write carries the token layout and is written by the stages exactly
+as a node or rule-slot token, but it is not counted, stamped or sent to the command processor.
 
 The overflow table checks every entry in full for every key. The syndrome and parity trees of 128
 entries of 702 bits take about half a million XOR gates per lane, which is small beside the SRAM macros,
@@ -443,15 +446,17 @@ Command processor
 -----------------
 
 The fetch engine reads the command ring with AXI4 bursts of up to eight commands, keeping enough bursts
-in flight to fetch at twice the write target with a host read latency of 256 cycles. It reserves room
-for each burst in its command buffer before issuing it, so read data is always accepted, and it never
-fetches a command that could not be given a completion. The parser validates every field, encodes the
-row as a SECDED codeword (applying the error-injection field when enabled) and pushes one token into both
-token FIFOs, one per lane, in the same cycle. Each token FIFO has a speculative write pointer and a
-commit pointer, so that a batch becomes visible to admission whole or not at all. The check stage of the
-parser sees the commands one at a time in ring order and keeps the token count of the open batch and a
-flag for the rest of a failed batch. The last command of a batch commits it, also when that command is a
-NOP that pushes nothing, and a failing command rolls back the tokens already pushed.
+in flight to fetch at twice the write target with a host read latency of 256 cycles. It reserves room for
+each burst in its command buffer before issuing it, so read data is always accepted, and it never fetches
+a command that could not be given a completion. The parser validates every field, encodes the row as a
+SECDED codeword (applying the error-injection field when enabled) and pushes one token into both token
+FIFOs, one per lane, in the same cycle. Each token FIFO has a speculative write pointer and a commit
+pointer, so that a batch becomes visible to admission whole or not at all. Its room flag is a register,
+loaded with whether the occupancy after the cycle's push, pop and rollback leaves an entry free, so the
+parser's push starts at a register in each lane and not behind an add and compare there. The check stage
+of the parser sees the commands one at a time in ring order and keeps the token count of the open batch
+and a flag for the rest of a failed batch. The last command of a batch commits it, also when that command
+is a NOP that pushes nothing, and a failing command rolls back the tokens already pushed.
 
 Admission needs the whole length of a batch at its first token, which was written before the length was
 known. Each token FIFO therefore has a side store of one length per entry. A commit writes the number of
@@ -471,9 +476,9 @@ therefore computed in four parts on the way into the check stage, each over a qu
 the rest held at zero, and the parts are XORed in the check stage beside the node and rule encoders. The
 token carries codeword bits [699:336] and the lane's mask side FIFO (``ery_ovf_mask_fifo``) bits [335:0].
 The mask FIFOs are written in the token's cycle and committed and rolled back with the token FIFOs, and
-each holds a largest batch. A lane pops its mask FIFO for each overflow write it admits. A read is pushed
-only in a cycle in which the read-back unit has a free entry, and its request goes to that unit in the
-same cycle.
+each holds a largest batch. Their room flag is a register in the same way. A lane pops its mask FIFO for
+each overflow write it admits. A read is pushed only in a cycle in which the read-back unit has a free
+entry, and its request goes to that unit in the same cycle.
 
 The completion writer writes 16-byte completions in ring order from a buffer of 128 entries and stops the
 fetch when the completion ring is full. The record of a command inside an open batch is marked as held

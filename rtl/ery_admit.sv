@@ -82,6 +82,7 @@ module ery_admit #(
   logic                [       SHARE_W-1:0] maint_every;
   logic                                     opportunity;
   logic                                     opportunity_parity_q;
+  logic                                     scrub_offered;
   logic                                     scrub_eligible;
   logic                                     gap_eligible;
   logic                                     maint_take;
@@ -202,6 +203,12 @@ module ery_admit #(
     end
   end
 
+  // scrub request
+  // a token in the slot ahead that writes the row of a scrub write cancels that write, which the
+  // scrubber only sees from the next cycle on
+  assign scrub_offered = scrub_valid && !((scrub_slot.kind == ery_pkg::SLOT_SCRUB_WR)
+      && ery_pkg::slot_writes_row(slot_out, ery_pkg::slot_token(scrub_slot).row));
+
   // maintenance share
   // every M-th tick is a maintenance opportunity, and successive opportunities serve alternate
   // parities. an overdue scrub takes an opportunity of either parity, a statistics gap only one
@@ -209,7 +216,7 @@ module ery_admit #(
   // that parity, otherwise the credit goes to tokens as usual.
   assign maint_every = SHARE_W'(maint_share);
   assign opportunity = tick && (maint_ticks_q >= maint_every - 1'b1);
-  assign scrub_eligible = scrub_valid && scrub_urgent;
+  assign scrub_eligible = scrub_offered && scrub_urgent;
   assign gap_eligible = gap_req && (gap_bank == opportunity_parity_q);
   assign maint_take = opportunity && (!maint_owed_q || maint_start) && (scrub_eligible || gap_eligible);
   assign maint_take_scrub = scrub_eligible && (!gap_eligible || maint_turn_q);
@@ -367,11 +374,11 @@ module ery_admit #(
   // a free slot goes to a single token first, then to a gap of the coming phase, then to a scrub.
   // a reserved slot whose request has gone (served in a free slot, or a cancelled scrub write) is free,
   // but earns no token credit if it stays empty, because its tick's credit already paid for it.
-  assign maint_scrub_use = in_maint_q && in_maint_scrub_q && scrub_valid;
+  assign maint_scrub_use = in_maint_q && in_maint_scrub_q && scrub_offered;
   assign maint_gap_use = in_maint_q && !in_maint_scrub_q && gap_req && (gap_bank == in_maint_parity_q);
   assign slot_free = in_free_q || (in_maint_q && !maint_scrub_use && !maint_gap_use);
   assign free_gap = slot_free && !idle_pop && gap_req && (gap_bank == !phase_q);
-  assign free_scrub = slot_free && !idle_pop && !free_gap && scrub_valid;
+  assign free_scrub = slot_free && !idle_pop && !free_gap && scrub_offered;
   assign maint_scrub_slot = maint_scrub_use || free_scrub;
   assign gap_slot = maint_gap_use || free_gap;
   assign scrub_ready = maint_scrub_slot;

@@ -396,6 +396,14 @@ package ery_pkg;
     return slot;
   endfunction
 
+  // a token that writes a table row, which cancels any scrub correction of that row index
+  function automatic logic slot_writes_row(slot_t slot, logic [ROW_W-1:0] row);
+    token_t token;
+    token = slot_token(slot);
+    return slot.kind == SLOT_TOKEN && token.op inside {TOK_NODE_WR, TOK_SLOT_WR, TOK_OVF_WR}
+        && token.row == row;
+  endfunction
+
   // scrub read: the row index it reads in every table, and the first correctable codeword found on
   // the way with its location, filled in by the lane as the slot passes the stages
   localparam int unsigned LEAF_SLOTS_C = 8;

@@ -75,7 +75,6 @@ module ery_scrub #(
   logic                                      hint_switch;
   logic               [           ROW_W-1:0] read_row;
 
-  ery_pkg::token_t                           admit_token;
   logic                                      row_hit;
   logic                                      cancel_q;
   logic                                      cancel_now;
@@ -174,10 +173,7 @@ module ery_scrub #(
   // cancel window
   // any write aimed at the row index cancels, whatever its table, from the cycle after the scrub
   // read left admission up to the cycle in which the scrub write would leave it
-  assign admit_token = ery_pkg::slot_token(admit_slot_i);
-  assign row_hit = (admit_slot_i.kind == ery_pkg::SLOT_TOKEN)
-      && (admit_token.op inside {ery_pkg::TOK_NODE_WR, ery_pkg::TOK_SLOT_WR, ery_pkg::TOK_OVF_WR})
-      && (admit_token.row == row_q);
+  assign row_hit = ery_pkg::slot_writes_row(admit_slot_i, row_q);
   assign window_open = state_q inside {SCRUB_READ, SCRUB_DECODE, SCRUB_ENCODE, SCRUB_WRITE_REQ};
   assign cancel_now = cancel_q || (window_open && row_hit);
 
@@ -249,7 +245,10 @@ module ery_scrub #(
       scrub_valid  = hint_read_q || (scrub_period != '0);
       scrub_urgent = hint_read_q || overdue_q;
     end else if (state_q == SCRUB_WRITE_REQ) begin
-      scrub_valid  = !cancel_now;
+      // the write is offered until sent or cancelled. admission itself holds it back behind a token
+      // that writes its row, so that the request reaches admission from registers and not through the
+      // cancel compare here
+      scrub_valid  = 1'b1;
       scrub_urgent = 1'b1;
       scrub_slot   = ery_pkg::make_scrub_wr_slot(write_token);
     end
@@ -548,13 +547,6 @@ module ery_scrub #(
     rule_err,
     node_err,
     read_end.row,
-    admit_token.tree,
-    admit_token.level,
-    admit_token.slot,
-    admit_token.data,
-    admit_token.cpl_tag,
-    admit_token.last,
-    admit_token.batch_len,
     admit_slot_i.payload,
     end_slot_i.payload
   };
@@ -587,6 +579,12 @@ module ery_scrub #(
       admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD |-> $past(
       read_sent
   ));
+
+  write_not_behind_its_row :
+  assert property (@(posedge clk) disable iff (!rst_n) write_sent |-> !cancel_now);
+
+  write_request_not_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SCRUB_WRITE_REQ |-> !cancel_q);
 
   write_only_when_sent :
   assert property (@(posedge clk) disable iff (!rst_n)

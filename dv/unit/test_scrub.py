@@ -225,6 +225,7 @@ class ScrubLaneBench:
         dut = self.dut
         for _ in range(cycles):
             await FallingEdge(dut.clk)
+            written_row = None
             if self.next_slot is not None:
                 word = self.next_slot
                 self.next_slot = None
@@ -234,6 +235,7 @@ class ScrubLaneBench:
                 word, place, codeword = self.queue.pop(0)
                 dut.slot_i.value = word
                 self.apply(word, place, codeword)
+                written_row = place[3]
             elif self.keys:
                 dut.slot_i.value = layouts.key_slot(tuple(self.rng.getrandbits(width) for width in FIELD_WIDTHS))
                 self.step_overflow_fix(layouts.SLOT_KEY, None)
@@ -249,8 +251,15 @@ class ScrubLaneBench:
                 aimed = self.read is not None and self.rng.random() < aim
                 self.queue.append(self.random_token(self.read if aimed else None))
             # the bench leaves the next slot to a waiting token, as admission gives free slots to tokens first,
-            # and with a key in every slot only an urgent request gets one
-            dut.scrub_ready.value = int(not self.queue and (not self.keys or bool(read(dut.scrub_urgent))))
+            # with a key in every slot only an urgent request gets one, and no scrub write is taken behind a
+            # token that writes its row index
+            ready = not self.queue and (not self.keys or bool(read(dut.scrub_urgent)))
+            if written_row is not None and ready:
+                offered = read(dut.scrub_slot)
+                if offered >> layouts.PAYLOAD_W == layouts.SLOT_SCRUB_WR:
+                    fields = layouts.token_fields(offered & ((1 << layouts.TOKEN_W) - 1))
+                    ready = fields["row"] != written_row
+            dut.scrub_ready.value = int(ready)
             await ReadOnly()
             if read(dut.scrub_valid) and read(dut.scrub_ready):
                 self.next_slot = read(dut.scrub_slot)
