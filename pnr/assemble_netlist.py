@@ -13,7 +13,6 @@ INSTANCE_END = re.compile(r"\)\s*;\s*$")
 PIN = re.compile(r"\.(\\\S+\s|\w+)\s*\(\s*(\{[^}]*\}|[^()]*?)\s*\)", re.S)
 CONSTANT = re.compile(r"^(\d+)'[bhd][0-9a-fA-FxXzZ_]+$")
 BIT = re.compile(r"^([A-Za-z_][\w$]*)\[(\d+)\]$")
-COPY = re.compile(r"g_(lane|tree)\[\d+\]")
 CLOCK = "clk"
 RESET = "rst_n"
 
@@ -37,11 +36,6 @@ def spef_name(name):
     if name.startswith("\\"):
         return re.sub(r"(\W)", r"\\\1", name[1:])
     return name
-
-
-def canonical(path):
-    """The path of the copy that is laid out: lane 0 and tree 0."""
-    return COPY.sub(lambda match: f"g_{match.group(1)}[0]", path)
 
 
 def join(*parts):
@@ -144,7 +138,11 @@ def main():
         if unknown:
             raise NetlistError(f"hollow unit {sorted(unknown)[0]} is not among the units")
         module_of = {unit: resolve(args.top, path, synthesized) for unit, path in paths.items()}
-        unit_at = {path: unit for unit, path in paths.items()}
+        unit_at = {}
+        for unit, path in paths.items():
+            if path in unit_at:
+                raise NetlistError(f"units {unit_at[path]} and {unit} have the same path {path or '(top)'}")
+            unit_at[path] = unit
     except NetlistError as error:
         print(f"assemble_netlist: {error}", file=sys.stderr)
         return 1
@@ -184,33 +182,50 @@ def main():
             missing.append(f"{unit} ({error})")
             continue
         texts[unit] = text
-        routed_modules.update(read_text_modules(text))
         spefs[unit] = results / "6_final.spef"
     if missing:
         for line in missing:
             print(f"assemble_netlist: unit {line}", file=sys.stderr)
         return 1
 
-    # every kept instance below a hollow unit takes the module of the copy that is laid out
+    # Instances that share a module in synthesis (the FIFOs and admission of both lanes) have layouts of
+    # their own under that one name, so each such layout is renamed after its unit.
+    layout_of = dict(module_of)
+    sharing = {}
+    for unit, module in module_of.items():
+        sharing.setdefault(module, []).append(unit)
+    for module, units in sharing.items():
+        if len(units) < 2:
+            continue
+        hollow = sorted(set(units) & set(args.hollow))
+        if hollow:
+            print(f"assemble_netlist: hollow unit {hollow[0]} shares module {module} with {len(units) - 1} other units",
+                  file=sys.stderr)
+            return 1
+        for unit in units:
+            layout_of[unit] = f"{module}__{unit}"
+            texts[unit] = re.sub(r"^(\s*module\s+)" + re.escape(module) + r"(?=[\s(])", r"\g<1>" + layout_of[unit],
+                                 texts[unit], count=1, flags=re.M)
+    for text in texts.values():
+        routed_modules.update(read_text_modules(text))
+
+    # every kept instance below a hollow unit takes the layout of its own unit
     try:
-        renamed = {}
         for unit in args.hollow:
             lines = texts[unit].splitlines(keepends=True)
             start = max(number for number, line in enumerate(lines) if line.startswith(f"module {module_of[unit]}("))
             for first, _, module, name in instances(lines[start:]):
                 if name == "u_own":
                     continue
-                path = canonical(join(paths[unit], name))
+                path = join(paths[unit], name)
                 if path not in unit_at:
-                    raise NetlistError(f"{join(paths[unit], name)} ({module}) has no layout: no unit at {path}")
-                laid_out = module_of[unit_at[path]]
-                if port_table(synthesized[module]) != port_table(synthesized[laid_out]):
-                    raise NetlistError(f"{join(paths[unit], name)}: the ports of {module} differ from those of {laid_out}")
-                if module != laid_out:
-                    renamed[module] = laid_out
+                    raise NetlistError(f"{path} ({module}) has no layout: no unit has its path")
+                owner = unit_at[path]
+                if module != module_of[owner]:
+                    raise NetlistError(f"{path} is an instance of {module}, but unit {owner} was cut as {module_of[owner]}")
                 match = INSTANCE.match(lines[start + first])
-                lines[start + first] = (match.group(1) + laid_out + match.group(3) + match.group(4) + match.group(5)
-                                        + lines[start + first][match.end():])
+                lines[start + first] = (match.group(1) + layout_of[owner] + match.group(3) + match.group(4)
+                                        + match.group(5) + lines[start + first][match.end():])
             texts[unit] = "".join(lines)
             routed_modules.update(read_text_modules(texts[unit]))
     except NetlistError as error:
@@ -226,6 +241,11 @@ def main():
     # leaf instances: each unit's own layout, with the hollow units' own logic as u_own
     leaves = []
     walk(args.top, "", module_of, args.hollow, routed_modules, leaves, paths, unit_at)
+    unplaced = sorted(set(module_of) - {unit for _, unit in leaves})
+    if unplaced:
+        print(f"assemble_netlist: unit {unplaced[0]} ({paths[unplaced[0]]}) is not reached from the top's hollow units",
+              file=sys.stderr)
+        return 1
 
     # wire model of the nets in the wrappers, and the pins on nets between units
     try:
@@ -243,9 +263,9 @@ def main():
             table.write(f"{sta_path(path)}\t{net}\n")
     (args.output / "wires.tsv").write_text("".join(wire_lines))
 
-    copies = sorted({path for path, _ in leaves} - {canonical(path) for path, _ in leaves})
+    renamed = sum(1 for unit in module_of if layout_of[unit] != module_of[unit])
     print(f"assemble_netlist: {len(leaves)} unit instances from {len(module_of)} layouts, "
-          f"{len(copies)} of them copies of a laid-out unit, {len(renamed)} modules mapped to a laid-out copy")
+          f"{renamed} of them renamed after their unit")
     print(f"assemble_netlist: {len(boundary)} pins on nets between units, {len(resets)} unit resets")
     return 0
 
@@ -279,7 +299,7 @@ def walk(module, path, module_of, hollow, modules, leaves, paths, unit_at):
             if name != "u_own":
                 walk(child, join(path, name), module_of, hollow, modules, leaves, paths, unit_at)
     else:
-        leaves.append((path, unit_at[canonical(path)]))
+        leaves.append((path, unit_at[path]))
 
 
 def wires(args, module_of, modules, leaves, paths):
@@ -332,9 +352,9 @@ def wires(args, module_of, modules, leaves, paths):
                                   if plain(pin) == RESET and direction == "input")
 
     # the wire loads, one SPEF a wrapper module, read at each of its instances
+    unit_of = {module_of[unit]: unit for unit in args.hollow}
     for module, wrapper in wrappers.items():
-        name = "top" if module == args.top else "lane"
-        spef = args.output / f"wires_{name}.spef"
+        spef = args.output / f"wires_{unit_of[module]}.spef"
         write_spef(spef, module, wrapper, segments[module])
         for at in [""] if module == args.top else lane_paths[module]:
             lines.append(f"{sta_path(at)}\twires\t{spef}\n")

@@ -21,11 +21,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 
 # the lane's own logic sits between the pins of the seven units inside it (some 27,300 ports), and the
-# scrubber takes the checks of every tree stage (some 11,600 ports), so their dies are sized for their pins
-ifeq ($(DESIGN_NICKNAME),lane)
+# scrubber takes the checks of every tree stage (some 11,600 ports), so their dies, in both lanes, are sized
+# for their pins
+ifneq ($(filter lane lane_1,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 2
 endif
-ifeq ($(DESIGN_NICKNAME),scrub)
+ifneq ($(filter scrub scrub_1,$(DESIGN_NICKNAME)),)
 export CORE_UTILIZATION = 3
 endif
 
