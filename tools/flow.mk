@@ -86,7 +86,7 @@ pnr: pnr-budgets
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_RUNS); \
 	echo "pnr: layouts took $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) pnr/check_layout.py $(PNR_UNIT_DIR) $(PNR_UNITS)
+	@$(PYTHON) pnr/check_layout.py $(PNR_UNIT_DIR) $(PNR_UNITS) --hollow $(foreach unit,$(PNR_UNITS),$(if $($(unit)_HOLLOW),$(unit)))
 
 pnr-synth: filelist
 	@mkdir -p $(PNR_SYNTH)
@@ -179,7 +179,7 @@ $(GLS_RUNS): gls-%:
 .PHONY: gls $(GLS_RUNS)
 
 # the routed netlists of make pnr against the RTL with eqcheck, one unit at a time (PNR_UNITS of
-# pnr/units.mk): each unit's RTL module and the parameters of the instance that is laid out.
+# pnr/units.mk): each unit's RTL module and the parameters of its instance.
 # PNR_UNIT_DIR and PNR_SYNTH may name the layouts and synthesis of another build folder, which are only
 # read; the checks always run in this one.
 PNR_EQUIV_DIR := $(PNR_DIR)/equiv
@@ -207,6 +207,21 @@ tree_RTL := ery_tree $(EQUIV_CFG) LANE=0 TREE=0
 overflow_RTL := ery_overflow $(EQUIV_CFG) LANE=0 RESULT_DELAY=3*ery_pkg::cfg_of($(PNR_SIZE)).levels+5
 scrub_RTL := ery_scrub $(EQUIV_CFG) LANE=0
 merge_RTL := ery_merge $(EQUIV_CFG) LANE=0
+tree_0_1_RTL := ery_tree $(EQUIV_CFG) LANE=0 TREE=1
+tree_0_2_RTL := ery_tree $(EQUIV_CFG) LANE=0 TREE=2
+tree_0_3_RTL := ery_tree $(EQUIV_CFG) LANE=0 TREE=3
+tokens_1_RTL := ery_token_fifo $(EQUIV_CFG)
+masks_1_RTL := ery_ovf_mask_fifo $(EQUIV_CFG)
+admit_1_RTL := ery_admit $(EQUIV_CFG)
+stats_1_RTL := ery_stats $(EQUIV_CFG) LANE=1
+lane_1_RTL := ery_lane $(EQUIV_CFG) LANE=1
+tree_1_0_RTL := ery_tree $(EQUIV_CFG) LANE=1 TREE=0
+tree_1_1_RTL := ery_tree $(EQUIV_CFG) LANE=1 TREE=1
+tree_1_2_RTL := ery_tree $(EQUIV_CFG) LANE=1 TREE=2
+tree_1_3_RTL := ery_tree $(EQUIV_CFG) LANE=1 TREE=3
+overflow_1_RTL := ery_overflow $(EQUIV_CFG) LANE=1 RESULT_DELAY=3*ery_pkg::cfg_of($(PNR_SIZE)).levels+5
+scrub_1_RTL := ery_scrub $(EQUIV_CFG) LANE=1
+merge_1_RTL := ery_merge $(EQUIV_CFG) LANE=1
 top_RTL := ery_pce_top SIZE=$(PNR_SIZE)
 
 # A hollow unit gets its kept instances back from synthesis. The top compares them as boxes at their pins.
@@ -215,6 +230,7 @@ top_RTL := ery_pce_top SIZE=$(PNR_SIZE)
 top_BOXES := ery_regs ery_cmd_fetch ery_cmd_parse ery_cmd_cpl ery_read_back ery_export ery_axi_wr_arb \
   ery_err_log ery_token_fifo ery_ovf_mask_fifo ery_admit ery_stats ery_lane ery_rst_sync
 lane_REJOIN := --with-children
+lane_1_REJOIN := --with-children
 
 # The control rule finds no partner in the flat reference for a register that drives a clear, so the
 # cells of the top's reset synchronizer are moved into a box of their own. The top compares it at its
