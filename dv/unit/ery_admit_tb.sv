@@ -7,6 +7,7 @@ module ery_admit_tb #(
     output logic                          key_ready,
     input  logic [  ery_pkg::TUSER_W-1:0] key_tuser,
     input  logic                          tok_valid,
+    input  logic [                   2:0] tok_op,
     input  logic [                   7:0] tok_tag,
     input  logic [                   6:0] tok_batch_len,
     output logic                          tok_pop,
@@ -24,6 +25,7 @@ module ery_admit_tb #(
     output logic                          gap_grant,
     output logic                          phase_o,
     output logic [                   2:0] slot_kind,
+    output logic [                   2:0] slot_op,
     output logic [    ery_pkg::ROW_W-1:0] slot_row,
     output logic [                   7:0] slot_tag,
     output logic [  ery_pkg::STAMP_W-1:0] slot_stamp,
@@ -36,6 +38,7 @@ module ery_admit_tb #(
   localparam int unsigned LAT = ery_pkg::lane_latency(CFG);
 
   ery_pkg::token_t token;
+  ery_pkg::token_t scrub_token;
   ery_pkg::token_t token_out;
   ery_pkg::scrub_rd_t scrub_read;
   ery_pkg::slot_t scrub_slot;
@@ -45,17 +48,18 @@ module ery_admit_tb #(
 
   always_comb begin
     token = '0;
-    token.op = ery_pkg::TOK_NODE_WR;
+    token.op = ery_pkg::token_op_e'(tok_op);
     token.row = ery_pkg::ROW_W'(tok_tag);
     token.batch_len = tok_batch_len;
     token.last = 1'b1;
     scrub_read = '0;
     scrub_read.row = scrub_row;
     scrub_slot = ery_pkg::make_scrub_rd_slot(scrub_read);
+    scrub_token = token;
+    scrub_token.op = ery_pkg::TOK_NODE_WR;
+    scrub_token.row = scrub_row;
     if (scrub_write) begin
-      token.row  = scrub_row;
-      scrub_slot = ery_pkg::make_scrub_wr_slot(token);
-      token.row  = ery_pkg::ROW_W'(tok_tag);
+      scrub_slot = ery_pkg::make_scrub_wr_slot(scrub_token);
     end
   end
 
@@ -99,6 +103,7 @@ module ery_admit_tb #(
   assign token_out = ery_pkg::slot_token(slot_out);
   assign key_out = ery_pkg::slot_key(slot_out);
   assign slot_kind = slot_out.kind;
+  assign slot_op = token_out.op;
   assign slot_row = (slot_out.kind == ery_pkg::SLOT_SCRUB_RD) ? ery_pkg::slot_scrub_rd(
       slot_out
   ).row : token_out.row;
