@@ -696,6 +696,7 @@ module ery_pce_top #(
         .live_mask_o       (live_mask[lane]),
         .events_o          (lane_events[lane]),
         .scrub_period      (reg_cfg.scrub_period),
+        .scrub_walk        (reg_cfg.scrub_walk),
         .init_done         (init_done[lane]),
         .scrub_valid       (scrub_valid),
         .scrub_urgent      (scrub_urgent),

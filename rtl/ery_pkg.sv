@@ -610,6 +610,7 @@ package ery_pkg;
     logic [7:0]            token_share;
     logic [7:0]            maint_share;
     logic [31:0]           scrub_period;
+    logic                  scrub_walk;
     logic [AXI_ADDR_W-1:0] cmd_base;
     logic [4:0]            cmd_size_log2;
     logic [15:0]           cmd_tail;

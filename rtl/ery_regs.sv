@@ -160,6 +160,7 @@ module ery_regs #(
   logic [IRQ_SOURCES-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic [DATA_W-1:0] scrub_period_q;
+  logic scrub_walk_q;
   logic [DATA_W-1:0] sweep_period_q;
   logic [DATA_W-1:0] ts_prescale_q;
   lane_counts_t lane_count_q;
@@ -318,6 +319,7 @@ module ery_regs #(
       elog_pop_q <= 1'b0;
       irq_enable_q <= '0;
       scrub_period_q <= SCRUB_PERIOD_RESET;
+      scrub_walk_q <= (SCRUB_PERIOD_RESET != '0);
       sweep_period_q <= '0;
       ts_prescale_q <= '0;
       cmd_doorbell_q <= 1'b0;
@@ -397,7 +399,10 @@ module ery_regs #(
           end
           REG_ELOG_POP: elog_pop_q <= 1'b1;
           REG_IRQ_ENABLE: irq_enable_q <= write_value[IRQ_W-1:0];
-          REG_SCRUB_PERIOD: scrub_period_q <= write_value;
+          REG_SCRUB_PERIOD: begin
+            scrub_period_q <= write_value;
+            scrub_walk_q   <= (write_value != '0);
+          end
           REG_SWEEP_PERIOD: sweep_period_q <= write_value;
           REG_TS_PRESCALE: ts_prescale_q <= write_value;
           default: ;
@@ -540,6 +545,9 @@ module ery_regs #(
   assign cfg_o.token_share = token_share_q;
   assign cfg_o.maint_share = maint_share_q;
   assign cfg_o.scrub_period = scrub_period_q;
+  // whether SCRUB_PERIOD is non-zero, as a register of its own so that the scrubbers' requests into
+  // admission do not wait for a 32-bit compare
+  assign cfg_o.scrub_walk = scrub_walk_q;
   assign cfg_o.cmd_base = {cmd_base_hi_q, cmd_base_lo_q, 12'd0};
   assign cfg_o.cmd_size_log2 = cmd_size_q;
   assign cfg_o.cmd_tail = cmd_tail_q;

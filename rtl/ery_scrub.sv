@@ -9,6 +9,7 @@ module ery_scrub #(
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic               [              31:0] scrub_period,
+    input  logic                                    scrub_walk,
     input  logic                                    init_done,
     output logic                                    scrub_valid,
     output logic                                    scrub_urgent,
@@ -165,7 +166,7 @@ module ery_scrub #(
         waited_q <= waited_q + 1'b1;
       end
 
-      due_q     <= (scrub_period != '0) && (elapsed_q >= scrub_period);
+      due_q     <= scrub_walk && (elapsed_q >= scrub_period);
       overdue_q <= (state_q == SCRUB_READ_REQ) && (waited_q >= scrub_period);
     end
   end
@@ -242,7 +243,7 @@ module ery_scrub #(
     scrub_urgent = 1'b0;
     scrub_slot   = ery_pkg::make_scrub_rd_slot(read_out);
     if (state_q == SCRUB_READ_REQ) begin
-      scrub_valid  = hint_read_q || (scrub_period != '0);
+      scrub_valid  = hint_read_q || scrub_walk;
       scrub_urgent = hint_read_q || overdue_q;
     end else if (state_q == SCRUB_WRITE_REQ) begin
       // the write is offered until sent or cancelled. admission itself holds it back behind a token
@@ -347,7 +348,7 @@ module ery_scrub #(
             end
           end else if (hint_switch) begin
             hint_read_q <= 1'b1;
-          end else if (!hint_read_q && scrub_period == '0) begin
+          end else if (!hint_read_q && !scrub_walk) begin
             state_q <= SCRUB_IDLE;
           end
         end
@@ -579,6 +580,9 @@ module ery_scrub #(
       admit_slot_i.kind == ery_pkg::SLOT_SCRUB_RD |-> $past(
       read_sent
   ));
+
+  walk_flag_follows_period :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_walk == (scrub_period != '0));
 
   write_not_behind_its_row :
   assert property (@(posedge clk) disable iff (!rst_n) write_sent |-> !cancel_now);

@@ -60,6 +60,7 @@ module ery_lane_props #(
       .live_mask_o       (live_mask_o),
       .events_o          (events_o),
       .scrub_period      (scrub_period),
+      .scrub_walk        (scrub_period != '0),
       .init_done         (init_done),
       .scrub_valid       (scrub_valid),
       .scrub_urgent      (scrub_urgent),

@@ -59,6 +59,7 @@ module ery_scrub_lane_tb #(
       .live_mask_o       (live_mask),
       .events_o          (events),
       .scrub_period      (scrub_period),
+      .scrub_walk        (scrub_period != '0),
       .init_done         (1'b1),
       .scrub_valid       (scrub_valid),
       .scrub_urgent      (scrub_urgent),
