@@ -82,6 +82,8 @@ module ery_admit #(
   logic                [       SHARE_W-1:0] maint_every;
   logic                                     opportunity;
   logic                                     opportunity_parity_q;
+  logic                [ery_pkg::ROW_W-1:0] scrub_row;
+  logic                                     scrub_row_rewritten;
   logic                                     scrub_offered;
   logic                                     scrub_eligible;
   logic                                     gap_eligible;
@@ -206,8 +208,10 @@ module ery_admit #(
   // scrub request
   // a token in the slot ahead that writes the row of a scrub write cancels that write, which the
   // scrubber only sees from the next cycle on
-  assign scrub_offered = scrub_valid && !((scrub_slot.kind == ery_pkg::SLOT_SCRUB_WR)
-      && ery_pkg::slot_writes_row(slot_out, ery_pkg::slot_token(scrub_slot).row));
+  assign scrub_row = ery_pkg::slot_token(scrub_slot).row;
+  assign scrub_row_rewritten = ery_pkg::slot_writes_row(slot_out, scrub_row);
+  assign scrub_offered = scrub_valid
+      && !((scrub_slot.kind == ery_pkg::SLOT_SCRUB_WR) && scrub_row_rewritten);
 
   // maintenance share
   // every M-th tick is a maintenance opportunity, and successive opportunities serve alternate
@@ -275,9 +279,9 @@ module ery_admit #(
   end
 
   // token reservation
-  // a single token is given a reserved slot only while a key waits for it, because otherwise
-  // the token can take a free slot at no cost. a batch always waits for a reservation of its
-  // whole length.
+  // a single token is given a reserved slot only while a key waits, and not in the cycle before a
+  // maintenance slot, because it can take either slot at no cost if that slot is free. a batch
+  // always waits for a reservation of its whole length.
   assign batch_head = tok_head.batch_len > BATCH_LEN_W'(1);
   assign head_len = batch_head ? tok_head.batch_len : BATCH_LEN_W'(1);
   assign idle_pop = slot_free && tok_valid && !batch_head && !hold_q;
@@ -287,7 +291,7 @@ module ery_admit #(
   assign key_waiting = s_key_tvalid && (result_credit_next != '0);
   assign credit_ok = TOKEN_SUM_W'(token_credit_q) >= TOKEN_SUM_W'(head_len);
   assign run_start = running && !run_continue && tok_valid && !tok_pop && credit_ok
-      && !maint_owed_q && !maint_start && (batch_head || key_waiting);
+      && !maint_owed_q && !maint_start && (batch_head || (key_waiting && !maint_hold_q));
   assign hold_next = run_continue || run_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -486,6 +490,9 @@ module ery_admit #(
 
   reserved_slot_has_token :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> tok_valid && !s_key_tready);
+
+  reserved_slot_open_to_single_token :
+  assert property (@(posedge clk) disable iff (!rst_n) in_maint_q && hold_q |-> batch_head);
 
   batch_enters_whole :
   assert property (@(posedge clk) disable iff (!rst_n)

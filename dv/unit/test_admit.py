@@ -830,6 +830,22 @@ class CancelBench:
                 raise CheckError(f"cycle {cycle}: slot_out {self.log[cycle].held}, token {beside} not placed")
         return reserved
 
+    async def withdrawn_trial(self, request, token, arrival, departure, parity):
+        """With keys in every cycle and the token FIFO empty, overdue scrub `request` takes an opportunity of
+        `parity`. It is withdrawn `departure` cycles before the decision on its reserved slot, and single
+        token `token` arrives `arrival` cycles before that decision. Returns the decision cycle."""
+        self.supply = None
+        self.key_drops = set()
+        reserved = await self.sync(request[1], parity)
+        self.request = request
+        self.token_at = lambda cycle: token
+        self.supply = lambda cycle: cycle == reserved - arrival
+        await self.run_to(reserved - departure)
+        self.request = None
+        await self.run_to(reserved + 11)
+        self.supply = None
+        return reserved
+
 
 def check_pops(dut, label, pops, extra):
     """`pops` maps (trial, parity) to the tokens popped in each trial's window; trials of one parity differ
@@ -972,3 +988,39 @@ async def opportunity_left_to_tokens_beside_token_on_its_row(dut):
                         raise CheckError(f"slots left empty in cycles {bubbles} while single tokens waited")
                 pops.setdefault((trial, reserved % 2), []).append(bench.pops(reserved - 16, reserved + 10))
     check_pops(dut, "opportunity beside tokens", pops, 1)
+
+
+@cocotb.test()
+async def withdrawn_reservation_goes_to_arriving_token(dut):
+    """Keys wait in every cycle and credit is saved while the token FIFO is empty. An overdue scrub read or
+    write takes an opportunity and is withdrawn 0, 1 or 2 cycles before the decision on its reserved slot,
+    while a single token arrives 0, 1 or 2 cycles before that decision. The reserved slot goes to the token
+    as a free slot would, so tready is held low only for the reservation itself, at both parities."""
+    bench = CancelBench(dut)
+    await bench.start()
+    await bench.run_to(200)
+    rng = random.Random(83)
+    failures = []
+    trials = 0
+    for parity in (0, 1):
+        for write in (0, 1):
+            for departure in (0, 1, 2):
+                for arrival in (0, 1, 2):
+                    row = rng.randrange(256)
+                    token = (Opcode.NODE_WR, row ^ 0x55)
+                    reserved = await bench.withdrawn_trial((write, row), token, arrival, departure, parity)
+                    trials += 1
+                    leaving = bench.log[reserved].leaving
+                    held_low = [cycle - reserved for cycle in range(reserved - 4, reserved + 11)
+                                if not bench.log[cycle].ready]
+                    if leaving != (layouts.SLOT_TOKEN, *token) or held_low != [-1]:
+                        failures.append(f"parity {parity}, scrub {'write' if write else 'read'} withdrawn "
+                                        f"{departure} and token arriving {arrival} cycles before the decision in "
+                                        f"cycle {reserved}: slot {leaving}, tready low at {held_low} from it")
+    for failure in failures:
+        dut._log.error("%s", failure)
+    dut._log.info("%d of %d trials gave the withdrawn reservation to the arriving token", trials - len(failures),
+                  trials)
+    if failures:
+        raise CheckError(f"{len(failures)} of {trials} withdrawn reservations not given to the arriving token, "
+                         f"first: {failures[0]}")
