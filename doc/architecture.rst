@@ -149,14 +149,16 @@ therefore stalls a lane's keys and not its tokens or maintenance slots. A stall 
 lane would stop the other lane's updates too once the token FIFO filled, and would hold back the
 scrubber and the export sweep for as long as the host leaves the output stalled.
 
-Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a
-statistics gap of the matching phase or to the scrubber. An overdue request instead takes the credit of
-every M-th tick (M is the maintenance share register), and admission then reserves the next slot of the
-parity it needs, outside any batch. While that slot is owed, later opportunities leave their credit to
-the tokens, and a reserved slot whose request has gone is treated as free. Such a slot earns no credit
-if it stays empty, because its tick's credit already paid for it. The opportunities alternate
-between the two parities, so neither statistics bank can be starved by keys and tokens that fall on the
-other. Admission's own phase bit toggles in every cycle from reset and is given to the statistics units.
+Maintenance slots are scheduled beside the tokens. A slot that no key or token takes goes to a statistics
+gap of the matching phase or to the scrubber. An overdue request instead takes the credit of every M-th
+tick (M is the maintenance share register), and admission then reserves the next slot of the parity it
+needs, outside any batch. While that slot is owed, later opportunities leave their credit to the tokens,
+and a reserved slot whose request has gone is treated as free. Such a slot earns no credit if it stays
+empty, because its tick's credit already paid for it. A single token does not start a reservation of its
+own in the cycle before a reserved slot, so that a token that arrives while the request goes away takes
+the freed slot rather than a second slot held from the keys. The opportunities alternate between the two
+parities, so neither statistics bank can be starved by keys and tokens that fall on the other.
+Admission's own phase bit toggles in every cycle from reset and is given to the statistics units.
 
 Overflow table
 --------------
@@ -216,20 +218,22 @@ pending group, whose eight slot bits move into a drain register, and the next gr
 in which the last event of the previous one leaves.
 
 The scrubber (``ery_scrub``, one per lane) paces its walk with ``SCRUB_PERIOD``, asks admission for a
-free slot and marks the request overdue after another period. The merger's correctable lookup events also
-reach the scrubber as hints: one hint is held, and its index is scrubbed next as an overdue read, also in
-place of a walk read that still waits for its slot, without moving the walk, so that an upset in a root
-or an upper level fails the lane's keys only for about two maintenance waits and a lane trip. When its
-read reaches the end of the lane with a correctable row, the scrubber decodes and re-encodes it over two
-cycles and asks for a scrub write slot, which is always overdue. From the cycle after the scrub read
-leaves admission until the cycle in which the scrub write would leave it, every writing token on the
-lane's slot output is compared with the row index, and a match drops the correction. In the last cycle
-admission makes the same comparison itself, between the token on its slot output and the row of the write
-request, and does not grant a request that it matches. The scrubber sees the same match in that cycle and
-drops the correction from the next cycle on. The write request therefore reaches admission from the
-scrubber's registers, and no path runs from admission's slot output through the scrubber's compare back
-into admission's token pop. The scrub write carries the token layout and is written by the stages exactly
-as a node or rule-slot token, but it is not counted, stamped or sent to the command processor.
+free slot and marks the request overdue after another period. The register unit keeps a flag beside
+``SCRUB_PERIOD`` that says whether it is non-zero, so that the walk request depends on registers alone
+and not on a compare of the 32-bit period. The merger's correctable lookup events also reach the scrubber
+as hints: one hint is held, and its index is scrubbed next as an overdue read, also in place of a walk
+read that still waits for its slot, without moving the walk, so that an upset in a root or an upper level
+fails the lane's keys only for about two maintenance waits and a lane trip. When its read reaches the end
+of the lane with a correctable row, the scrubber decodes and re-encodes it over two cycles and asks for a
+scrub write slot, which is always overdue. From the cycle after the scrub read leaves admission until the
+cycle in which the scrub write would leave it, every writing token on the lane's slot output is compared
+with the row index, and a match drops the correction. In the last cycle admission makes the same
+comparison itself, between the token on its slot output and the row of the write request, and does not
+grant a request that it matches. The scrubber sees the same match in that cycle and drops the correction
+from the next cycle on. The write request therefore reaches admission from the scrubber's registers, and
+no path runs from admission's slot output through the scrubber's compare back into admission's token pop.
+The scrub write carries the token layout and is written by the stages exactly as a node or rule-slot
+token, but it is not counted, stamped or sent to the command processor.
 
 The overflow table checks every entry in full for every key. The syndrome and parity trees of 128
 entries of 702 bits take about half a million XOR gates per lane, which is small beside the SRAM macros,

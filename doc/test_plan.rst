@@ -1758,6 +1758,58 @@ commits, rollbacks and pops at random rates against a list of committed masks.
      - keys and gap requests in every cycle, batches of random length from 1 to B, overdue scrub requests
        present in 70 % of the cycles at random, N = 8 and M = 3, over 30,000 cycles
      - slot scheduling rules of the specification
+   * - ``admit``
+     - ``scrub_write_held_back_by_token_on_its_row``
+     - no scrub write granted in a cycle in which a token that writes its row is on the slot output, the
+       slot going to the waiting token instead, and a scrub read of that row and a write of another row
+       still granted beside the same tokens
+     - no keys, a single token for row 90 waiting in every cycle, an overdue scrub write of row 90 for 240
+       cycles, then a read of row 90 and a write of row 91, N = 8 and M = 2
+     - scrub write rule and slot scheduling rules of the specification
+   * - ``admit``
+     - ``scrub_write_granted_beside_token_on_other_row``
+     - a scrub write granted beside a token on the slot output that writes another row, also where the
+       two rows differ only above the token tag's eight bits
+     - no keys, a single token for row 90 waiting in every cycle, overdue scrub writes of rows 91, 218,
+       346, 1,114 and 0 in turn, N = 8 and M = 2
+     - scrub write rule and slot scheduling rules of the specification
+   * - ``admit``
+     - ``scrub_write_held_back_in_free_slot_behind_its_token``
+     - no scrub write granted in the free slot that follows a token that writes its row, and the write
+       granted in the next free slot
+     - no keys, single node, rule-slot and overflow writes of random rows at random gaps, each followed by
+       an overdue scrub write of its row, 48 trials, N = 8 and M = 2
+     - scrub write rule and slot scheduling rules of the specification
+   * - ``admit``
+     - ``scrub_write_granted_beside_non_writing_token``
+     - a scrub write granted beside read, fence and tree-map tokens whose row field holds its row, in a
+       free slot and in a reserved slot
+     - no keys for the free slots, keys in every cycle for the reserved slots of both parities, N = 8 and
+       M = 2
+     - scrub write rule and slot scheduling rules of the specification
+   * - ``admit``
+     - ``reserved_slot_refused_beside_token_on_its_row``
+     - a reserved slot refused to its scrub write when a token that writes its row is on the slot output,
+       the slot going to a waiting single token without spending credit or staying empty without earning
+       any, against a trial on the neighbouring row that is granted
+     - keys in every cycle, both parities, node, rule-slot and overflow writes, with and without a single
+       token waiting, N = 8 and M = 2
+     - scrub write rule, slot scheduling rules and token credit of the specification
+   * - ``admit``
+     - ``opportunity_left_to_tokens_beside_token_on_its_row``
+     - no slot reserved for a scrub write whose opportunity is decided while tokens that write its row hold
+       the slot output, the tick's credit letting one more token in, against a trial on the neighbouring
+       row that is granted its reserved slot
+     - keys and single tokens in every cycle, both parities, node, rule-slot and overflow writes, N = 8
+       and M = 2
+     - scrub write rule, maintenance opportunities and token credit of the specification
+   * - ``admit``
+     - ``withdrawn_reservation_goes_to_arriving_token``
+     - a reserved slot whose scrub request has gone going to a single token that arrived in the cycles
+       before it, as a free slot does, with ``tready`` held low for that reservation only
+     - keys in every cycle and credit saved, scrub reads and writes withdrawn 0, 1 or 2 cycles and a token
+       arriving 0, 1 or 2 cycles before the decision, both parities, 36 trials, N = 8 and M = 2
+     - slot scheduling rules and token credit of the specification
    * - ``scrub``
      - ``every_error_logged_and_first_corrected``
      - one scrub event per failing row at each index with its class, the first correctable row rewritten
@@ -2035,6 +2087,16 @@ write, and the next flush entered 6.0 cycles after that. The same stream gave 49
 every key missed and 47.0 with no keys, so most of the excess comes with hits. Under hits of every
 rule a flush's clear of the second counter bank waits for a gap in that bank. The specification does
 not say whether its figure holds under such hits.
+
+The last cycle of the cancel window of row 4 of the design review, in which a scrub write's grant is
+decided while a token that writes its row is on admission's slot output, is covered by the ``admit``
+unit tests ``scrub_write_held_back_by_token_on_its_row``,
+``scrub_write_granted_beside_token_on_other_row``, ``scrub_write_held_back_in_free_slot_behind_its_token``,
+``scrub_write_granted_beside_non_writing_token``, ``reserved_slot_refused_beside_token_on_its_row`` and
+``opportunity_left_to_tokens_beside_token_on_its_row``, which cover a free slot, a reserved slot and the
+opportunity itself. The scrubber's assertion ``write_not_behind_its_row``
+checks in the ``scrub`` suite and in every top-level suite that no scrub write is sent in a cycle in
+which its correction is cancelled.
 
 Cover points
 ------------
@@ -2387,7 +2449,10 @@ compare sees its own profile.
        commit order, whatever the drift between their pops. A token of a rolled-back or uncommitted
        batch never leaves. The first token of a batch carries the batch length and the others zero,
        the rest of a started batch waits at the head, and a head stays until it is popped.
-       The order is proved for one symbolic watched token, which stands for every token.
+       The order is proved for one symbolic watched token, which stands for every token. The occupancy
+       register and the room flag behind ``push_ready`` always equal the committed and pending entries
+       and whether they leave an entry free (``room_counted``). The RTL assertion
+       ``occupancy_counted``, in the token FIFO and in the mask FIFO, is the simulation form.
      - k = 2
      - Push, token data, commit, rollback and the pops of each lane are free. Assumed from the parser:
        a push only when both FIFOs have space, never commit and rollback together, and at most the
